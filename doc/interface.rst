@@ -1,0 +1,595 @@
+Suttungr-ROC interface specification
+====================================
+
+Suttungr-ROC is the digital part of a 384 x 320 pixel hybrid readout chip. It
+keeps every discriminator hit in a latency buffer in its own 4 x 4 pixel
+region, and reads out the hits of the crossings that the trigger selects over
+one to four output lanes. This document specifies what is seen at the ports
+and in the registers, exactly enough to write a reference model and tests
+without reading the RTL. The architecture notes (``doc/architecture.rst``)
+explain how the logic does it.
+
+Every number that verification needs is given once, here. Values such as
+``D_EXP`` or ``FANOUT_DELAY`` are also constants of ``sgr_pkg``.
+
+Clocking and conventions
+------------------------
+
+There is one clock, ``i_clk``, at 360 MHz, nine times the 40 MHz bunch
+crossing rate. Every input is sampled on the rising edge of ``i_clk`` and every
+output changes just after it. We say that a value is driven *in cycle e* when
+it is present on the port between rising edges ``e`` and ``e + 1``, so it is
+sampled at the end of cycle ``e``.
+
+The cycle in which ``i_bx_strobe`` is high is phase 0 of a new crossing. The
+eight cycles after it are phases 1 to 8. Everything driven in a cycle belongs
+to the crossing and phase of that cycle: a discriminator edge, a command
+nibble and an injection pulse alike.
+
+The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
+crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
+one epoch bit. The *reported count* of crossing ``c`` is ``c - B mod 2^32``,
+where ``B`` is the base set by the last crossing-counter reset (0 after chip
+reset).
+
+Parameters
+----------
+
+=============== ======= =========== ================================================
+Parameter       Default Range       Meaning
+=============== ======= =========== ================================================
+REGION_COLS     96      4 to 96     Region columns (4 pixels wide each)
+REGION_ROWS     80      4 to 80     Regions per column (4 pixels high each)
+BUFFER_DEPTH    12      4 to 16     Buffer entries per region
+N_LANES         4       1 to 4      Output lanes built
+MAX_LATENCY     511     63 to 511   Largest trigger latency the block accepts
+=============== ======= =========== ================================================
+
+Regions are addressed by column ``0 .. REGION_COLS-1`` and row
+``0 .. REGION_ROWS-1``. A pixel inside a region has a row ``r`` and a column
+``k``, each 0 to 3, and the in-region index ``p = 4 r + k``.
+
+Ports
+-----
+
+================ ========================= ==== ============================================================
+Port             Width                     Dir  Function
+================ ========================= ==== ============================================================
+i_clk            1                         in   Core clock, 360 MHz
+i_rst_n          1                         in   Chip reset, active low, synchronized inside
+i_bx_strobe      1                         in   High for one cycle in nine, phase 0 of each crossing
+i_cmd_data       4                         in   Command nibble, one per crossing
+i_cmd_valid      1                         in   Marks the cycle of each nibble, one cycle per crossing
+i_disc           REGION_COLS*REGION_ROWS*16 in   Discriminator output per pixel
+o_inject         REGION_COLS*REGION_ROWS*16 out  Injection pulse per pixel
+o_lane_data      N_LANES*8                 out  Parallel word of each lane serializer, every cycle
+================ ========================= ==== ============================================================
+
+Pixel ``p`` of the region in column ``x`` and row ``y`` is bit
+``16 (x REGION_ROWS + y) + p`` of ``i_disc`` and ``o_inject``. Lane ``l`` is
+``o_lane_data[8 l +: 8]``, and bit 7 of a lane byte is serialized first.
+
+The command nibble ``i_cmd_data`` is taken in each cycle in which
+``i_cmd_valid`` is high. The link delivers exactly one nibble per crossing, at
+a phase that is fixed while the link runs but arbitrary (0 to 8).
+
+Reset
+-----
+
+``i_rst_n`` resets the whole block. It passes through a two-stage reset
+synchronizer, so if cycle ``R`` is the first with ``i_rst_n`` high, the logic
+runs from cycle ``R + 2`` on, and an assertion of ``i_rst_n`` takes effect two
+cycles after it is sampled low.
+
+============== =============================================================================
+Port           In reset, and in the first cycle after it
+============== =============================================================================
+i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 2`` starts crossing 0.
+i_cmd_*        Ignored in reset and before crossing 0. The decoder starts unlocked.
+i_disc         Ignored in reset and before crossing 0. A pixel that is high when crossing 0
+               starts fires only after it has been low.
+o_inject       Low in reset.
+o_lane_data    All zeros in reset. From cycle ``R + 2`` on each lane sends idle frames.
+============== =============================================================================
+
+A reset returns every register to its reset value, every counter to zero,
+empties every buffer and queue, sets ``B`` to 0 and the event number to 0. No
+port accepts anything while the logic behind it is in reset. The block has one
+clock domain, so there is no partial reset.
+
+Hit timing
+----------
+
+A *hit* is a leading edge of a pixel's discriminator: ``i_disc[p]`` is high in
+cycle ``e`` and was low in cycle ``e - 1``. The hit carries the stamp and phase
+of cycle ``e``. Two pulses that overlap on one pixel are one longer pulse at
+the port, so they are one hit.
+
+The time over threshold (ToT) of a hit is the number of phase-0 cycles from
+``e`` to the end of the pulse in which ``i_disc[p]`` is high, saturating at 15.
+A pulse of exactly ``9 T`` cycles therefore has ToT ``T`` whatever its starting
+phase, and a pulse shorter than nine cycles has ToT 0 or 1. A pulse that is
+still high after its 15th phase-0 cycle keeps ToT 15, and the pixel fires again
+only after it has been low.
+
+A pixel whose mask bit is set makes no hits. Changing a mask takes effect at
+the next pixel configuration load (see Pixel configuration).
+
+All hits of one region in one crossing form one *record*: the hitmap of the
+fired pixels, the phase of each fired pixel and the ToT of each fired pixel.
+A record takes one of the region's ``BUFFER_DEPTH`` entries. If none is free
+the record is lost and counted in ``CNT_LOST_RECORDS``, and the event of any
+trigger that selects that crossing carries the overflow flag.
+
+An entry that no trigger selects is freed ``L + D_EXP`` crossings after its
+crossing, where ``L`` is the latency and ``D_EXP`` is 8. An entry that a
+trigger selects is kept until it is read out.
+
+Command link
+------------
+
+Symbols and frames
+~~~~~~~~~~~~~~~~~~
+
+Four nibbles form a 16-bit frame ``{n0, n1, n2, n3}``, ``n0`` first. The first
+symbol is the byte ``{n0, n1}`` and the second is ``{n2, n3}``. Every symbol is
+one of the 32 bytes below, each of weight 4, so any odd number of bit errors
+gives an invalid symbol. A symbol decodes to its 5-bit value.
+
+===== ==== ===== ==== ===== ==== ===== ====
+Value Byte Value Byte Value Byte Value Byte
+===== ==== ===== ==== ===== ==== ===== ====
+0     2B   8     56   16    93   24    AC
+1     2D   9     59   17    95   25    B2
+2     33   10    5A   18    96   26    B4
+3     35   11    65   19    99   27    C9
+4     36   12    66   20    9A   28    CA
+5     4B   13    69   21    A5   29    CC
+6     4D   14    6A   22    A6   30    D2
+7     53   15    6C   23    A9   31    D4
+===== ==== ===== ==== ===== ==== ===== ====
+
+The table is generated by ``scripts/gen_symbols.py``. It holds the weight-4
+bytes with no run longer than two bits, less 55 and AA.
+
+The value of the first symbol sets the frame kind:
+
+=========== ============================= ===========================================================
+First value Kind                          Second symbol
+=========== ============================= ===========================================================
+0           no-op                         ignored
+1 to 15     trigger, pattern = value      bit 4 crossing-counter reset flag, bits 3:0 frame tag
+16          sync                          must be 31
+17          crossing-counter reset (BCR)  ignored
+18          event-counter reset (ECR)     ignored
+19          clear                         ignored
+20          register write                register address
+21          register read                 register address
+22          injection                     ignored
+23          global pulse                  target bits (see Global pulse)
+24 to 27    continuation 0 to 3           bit 4 must be 0, bits 3:0 one data nibble
+28 to 31    never starts a frame          (31 is the sync frame's second symbol)
+=========== ============================= ===========================================================
+
+A frame is *bad* when either symbol is not in the table, when its first value
+is 28 to 31, or when it is a sync frame whose second value is not 31. A bad
+frame is discarded whole and never produces a trigger or a command. The sync
+frame is ``93 D4``. None of its 4-, 8- and 12-bit rotations is a valid frame.
+
+Crossings of a frame
+~~~~~~~~~~~~~~~~~~~~
+
+Each nibble belongs to the crossing of its cycle. If the frame's nibble ``n0``
+arrives in crossing ``c0``, nibble ``ni`` arrives in crossing ``c0 + i``. The
+frame is *decoded* in the cycle after the cycle of ``n3``. Commands act from
+there.
+
+Lock
+~~~~
+
+After reset the decoder is unlocked and watches all four nibble alignments.
+At each alignment it counts sync frames, and a bad frame at that alignment
+clears the count. The first alignment to reach 32 locks the decoder, and the
+frame after that 32nd sync frame is the first one acted on. Nothing is acted on
+while unlocked, and no command error is counted.
+
+While locked, the decoder loses lock when either of these happens:
+
+* 8 consecutive bad frames;
+* 8 frames whose first symbol is the sync frame's second symbol (value 31),
+  with no sync frame between them. A two-nibble slip turns every sync frame
+  into such a frame, although the symbols stay valid.
+
+A lock loss is counted in ``CNT_LOCK_LOSSES`` and the search restarts at once.
+An open register write is dropped and counted as a command error.
+
+Triggers
+~~~~~~~~
+
+Pattern bit ``i`` of a trigger frame is a trigger *at* crossing ``c0 + i``.
+A trigger at crossing ``t`` selects crossing ``t - L``. Its reported tag is
+``{frame_tag, i}`` (6 bits). When the crossing-counter reset flag is set the
+frame also acts as a BCR at ``c0``, which comes before all four triggers of the
+frame, so each of them reports its selected crossing against the new base.
+
+Commands
+~~~~~~~~
+
+* **BCR** sets ``B = c0``: the reported count of ``c0`` is 0. Stamps and
+  matching are not affected.
+* **ECR** makes the next event's number 0.
+* **Clear** empties the data path (see Clear).
+* **Injection** fires an injection (see Injection and self-trigger).
+* **Global pulse** acts on the targets set in its second symbol.
+* **Register write** is a write frame followed by the continuation frames 0, 1,
+  2 and 3 in order, carrying data bits 15:12, 11:8, 7:4 and 3:0. Trigger, sync
+  and no-op frames may come between them. Any other frame, including a bad
+  frame or a continuation out of order, cuts the write short. The write is then
+  dropped and counted as a command error, and the interrupting frame is handled
+  as usual. A continuation with no open write, a continuation whose bit 4 is
+  set, and a write to an unknown or read-only address are command errors. The
+  write takes effect when continuation 3 is decoded.
+* **Register read** of a defined address queues a reply, which leaves as a
+  service frame (see Service frames). A read of an undefined address is a
+  command error and gives no reply.
+
+Global pulse
+~~~~~~~~~~~~
+
+=== =================================================================
+Bit Target
+=== =================================================================
+0   clear every counter
+1   clear the sticky bits of STATUS
+2   load: copy every column's configuration chain into the active configuration
+3   capture: copy the active configuration into every chain
+4   no effect
+=== =================================================================
+
+Registers
+---------
+
+Registers are 16 bits at 5-bit addresses. ``TMR`` registers are held in three
+copies with majority voting. A copy that disagrees with the vote is rewritten
+in the next cycle, and each cycle in which a register has a disagreeing copy
+adds one to ``CNT_TMR_CORRECTIONS``. Reserved bits read as 0 and ignore writes.
+
+======= ================== ======== ====== ================ =================================================
+Address Name               Access   TMR    Reset            Fields
+======= ================== ======== ====== ================ =================================================
+0x00    CHIP_ID            RO       no     0x5347           identification
+0x01    LATENCY            RW       yes    min(400, MAX_L)  8:0 latency ``L`` in crossings
+0x02    CTRL               RW       yes    N_LANES-1        1:0 active lanes minus 1, 2 PRBS mode,
+                                                            3 injection auto-trigger, 4 self-trigger enable
+0x03    SERVICE_RATIO      RW       yes    64               15:0 ``R``, one logical frame in ``R`` is a service frame
+0x04    INJ_CONF           RW       yes    0x0010           7:0 delay in crossings, 15:12 phase
+0x05    SELFTRIG           RW       yes    0x0000           15:0 self-trigger truth table
+0x06    PIXCFG_CTRL        RW       yes    0x0000           6:0 column, 7 all columns
+0x07    PIXCFG_DATA        RW       no     (none)           15:0 16 chain bits in or out
+0x08    STATUS             RO       no     0x0000           0 locked, 1 latency write rejected (sticky),
+                                                            2 clear in progress, 3 pixel configuration busy
+0x10    CNT_TRIGGERS       RO       no     0                events queued
+0x11    CNT_DROPPED        RO       no     0                events flagged dropped
+0x12    CNT_LOST           RO       no     0                triggers lost to a full event queue
+0x13    CNT_INCOMPLETE     RO       no     0                events flagged incomplete
+0x14    CNT_LOST_RECORDS   RO       no     0                records lost to full region buffers
+0x15    CNT_TRUNCATED      RO       no     0                events truncated
+0x16    CNT_CMD_ERRORS     RO       no     0                command errors
+0x17    CNT_LOCK_LOSSES    RO       no     0                lock losses
+0x18    CNT_TMR_CORRECTIONS RO      no     0                TMR corrections
+0x19    CNT_STROBE_ERRORS  RO       no     0                strobe errors
+0x1A    CNT_LATENCY_REJECTS RO      no     0                rejected latency writes
+0x1B    CNT_INTERNAL_ERRORS RO      no     0                record count mismatches
+0x1C    CNT_REPLY_DROPS    RO       no     0                register reads dropped on a full reply FIFO
+======= ================== ======== ====== ================ =================================================
+
+Counters saturate at 0xFFFF. ``CNT_LOST_RECORDS`` adds the number of records
+lost in a crossing. The C header ``sw/sgr_regs.h`` gives the same map.
+
+LATENCY
+  A write is accepted only if its value is 32 to MAX_LATENCY and nothing is in
+  flight: no trigger between the decoder and the trigger table, no queued or
+  unfinished event, and no pending internal trigger. Otherwise the register
+  keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
+  A rejected latency write is not a command error.
+
+CTRL
+  Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only
+  while the link is idle. PRBS mode replaces the framed output (see PRBS).
+
+SERVICE_RATIO
+  ``R = 0`` disables the periodic service frame. Values 1 to 3 act as 4.
+
+INJ_CONF
+  Delays below 4 act as 4 and phases above 8 act as 8.
+
+Trigger control
+---------------
+
+Each trigger at crossing ``t`` (external from the link or internal from the
+trigger map) is handled once, in trigger order. With ``s = t - L`` the selected
+crossing:
+
+#. If the event queue (64 entries) is full, the trigger is *lost*. It takes no
+   slot and no event number, ``CNT_LOST`` counts it, and the newest queued
+   event gets the lost flag.
+#. Otherwise it becomes an event with the next event number, counted in
+   ``CNT_TRIGGERS``.
+#. If ``s`` is older than the oldest valid crossing ``V`` the event is
+   header-only and flagged incomplete (``CNT_INCOMPLETE``).
+#. Otherwise, if all 32 slots are taken, the event is header-only and flagged
+   dropped (``CNT_DROPPED``). Its hits expire normally.
+#. Otherwise the event takes a slot and becomes a data event, which carries
+   every record of crossing ``s``.
+
+The overflow flag is set on every event that is not incomplete when a record
+of crossing ``s`` was lost. A slot is returned only when its event has been
+sent whole. Events leave in trigger order, header-only events included.
+
+Oldest valid crossing
+~~~~~~~~~~~~~~~~~~~~~
+
+``V`` is a crossing count, compared modulo ``2^32`` (``s`` is older than ``V``
+when ``(s - V) mod 2^32 >= 2^31``).
+
+* Reset and the end of a clear set ``V`` to the next crossing.
+* An accepted latency write at crossing ``t`` sets ``V`` to the later of ``V``
+  and ``t - L_old + 1``.
+* Every crossing ``V`` advances to at least ``now - L - D_EXP``, so it never
+  falls more than about a thousand crossings behind.
+
+Internal triggers
+~~~~~~~~~~~~~~~~~
+
+Injection auto-triggers and self-triggers mark their crossing in a trigger map
+indexed by stamp. When the marked crossing ``s`` becomes ``L`` crossings old,
+a trigger at ``s + L`` is issued with the internal flag and tag 0. An external
+and an internal trigger at the same crossing make one event with the external
+tag and the internal flag.
+
+Clear
+~~~~~
+
+A clear empties every region buffer, column FIFO and the event builder during
+16 crossings from its decode. Queued events whose header has not left are sent
+as header-only events flagged dropped and counted. The event being sent ends at
+once, so it carries fewer records than its header says. Slots are all returned
+when the clear ends, ``V`` is set as above, and triggers whose selected crossing
+is older become incomplete events. Overflow history and internal trigger map
+are emptied.
+
+Broadcast timing
+~~~~~~~~~~~~~~~~
+
+The delay from a trigger's decode to its broadcast, and from there to the
+event header, is the same for every pattern position and every strobe phase.
+With nothing queued, the header of an empty event enters the framer (see
+Observation points) no more than 48 cycles after its trigger frame is decoded,
+and the delay is the same to the cycle for every such trigger.
+
+Injection and self-trigger
+--------------------------
+
+An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
+``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
+high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
+set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
+frame decoded before the first has fired is ignored.
+
+Every new record also raises one of four hit-OR lines, chosen by its region's
+group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
+``j``). With CTRL bit 4 set and SELFTRIG bit ``h`` set, the crossing is marked
+in the trigger map. Bit 0 of SELFTRIG has no effect.
+
+Pixel configuration
+-------------------
+
+Each region has an active configuration (mask and injection enable per pixel,
+hit-OR group) and a 34-bit segment of its column's configuration chain. The
+chain runs from row 0 to the top row, ``34 REGION_ROWS`` bits. Within a region
+the segment is ``{group[1:0], inject_enable[15:0], mask[15:0]}``, and a shift
+moves every bit one place towards the top (bit 33 of row ``y`` into bit 0 of
+row ``y + 1``). The active configuration is reset to all zeros and changes only
+at a load.
+
+* A PIXCFG_DATA write shifts its 16 bits, bit 15 first, into the chain of the
+  selected column, or of every column when the all-columns bit is set.
+* A PIXCFG_DATA read shifts the selected column's chain 16 times, feeding the
+  bit that leaves the top back into the bottom, and replies with the 16 bits
+  that left, the first in bit 15. Reading ``34 REGION_ROWS`` bits leaves the
+  chain as it was.
+* Global pulse bit 2 loads the chain into the active configuration, and bit 3
+  captures the active configuration into the chain.
+
+A PIXCFG_DATA access takes at most ``16 PIXCFG_READ_PERIOD`` (512) cycles, and
+STATUS bit 3 is set meanwhile. An access or a load or capture while it is set
+is a command error.
+
+Event format
+------------
+
+An event is one header control word followed by the data words of its
+records.
+
+Header
+~~~~~~
+
+======= =====================================================================
+Bits    Field
+======= =====================================================================
+63:62   control type 01
+61:30   reported count of the selected crossing
+29:24   tag ``{frame_tag, position}``, 0 for internal triggers alone
+23:17   event number, low 7 bits
+16      dropped
+15      overflow
+14      truncated
+13      internal
+12      lost
+11      incomplete
+10:0    record count, 0 to 1024
+======= =====================================================================
+
+The record count is the number of records of the selected crossing, up to
+1024. An event with more records sends the first 1024 (in any order), sets
+truncated, and ``CNT_TRUNCATED`` counts it.
+
+Record code
+~~~~~~~~~~~
+
+Each record is a bit string of four fields, most significant bit first:
+
+#. Address, relative to the previous record of the event (column 0, row 0
+   before the first). The first form that fits is used:
+
+   ============================= ============================================
+   Code                          Meaning
+   ============================= ============================================
+   ``0 kkk``                     same column, row = previous row + 1 + k
+   ``10 kkk rrrrrrr``            column = previous column + 1 + k, row r
+   ``11 ccccccc rrrrrrr``        column c, row r
+   ============================= ============================================
+
+#. Hitmap, as a binary tree. The root covers the region and its two halves are
+   rows 0-1 and rows 2-3. Each half splits into columns 0-1 and columns 2-3,
+   then into its two rows, then into its two pixels (lower row or column
+   first). Every node of two or more pixels writes ``11`` when both halves have
+   hits, ``10`` when only the first half has, and ``0`` when only the second
+   has. The code of a node is followed by the code of its first half and then
+   of its second, leaving out empty halves and single pixels.
+#. Phase: ``0 pppp`` when every fired pixel has the same phase, otherwise ``1``
+   followed by 4 bits for each fired pixel in increasing ``p``.
+#. ToT: 4 bits for each fired pixel in increasing ``p``.
+
+For example, a record in column 5, row 2 after a record in column 3, row 9,
+with pixels 5 and 6 fired (row 1, columns 1 and 2) at phase 4 and ToT 3 and
+12, is 37 bits::
+
+  10 001 0000010     address: column 3 + 1 + 1, row 2
+  10                 root: rows 0-1 only
+  11                 rows 0-1: both column pairs
+  0 0                columns 0-1: row 1 only, then pixel 5 (second of its pair)
+  0 10               columns 2-3: row 1 only, then pixel 6 (first of its pair)
+  0 0100             one phase, 4
+  0011 1100          ToT 3 and 12
+
+Records are packed into 64-bit words from bit 63 down, running on across word
+boundaries. After an event's last record the word is filled with zeros. An
+event with no records has no data words.
+
+Output link
+-----------
+
+Frames
+~~~~~~
+
+The link sends 66-bit frames ``{sync[1:0], payload[63:0]}``. A data frame has
+sync ``01`` and carries one event data word. A control frame has sync ``10``
+and bits 63:62 of its payload give its type:
+
+==== =========== =======================================================
+Type Frame       Payload
+==== =========== =======================================================
+00   idle        all other bits 0
+01   event header the header word
+10   service     61 reply (1) or monitoring counter (0), 24:20 address,
+                 15:0 value, other bits 0
+11   alignment   all other bits 0
+==== =========== =======================================================
+
+Frame scheduling
+~~~~~~~~~~~~~~~~
+
+The framer makes one logical stream of frames. With ``A`` active lanes,
+logical frame ``k`` goes to lane ``k mod A`` in that lane's frame slot
+``floor(k / A)``. Lanes at or above ``A`` send idle frames. Every lane's frame
+slot ``n`` leaves at the same time on every lane.
+
+For each lane frame slot ``n`` with ``n mod 256 = 0``, every active lane sends
+an alignment frame. The receiver lines the lanes up on it. Of the other logical
+frames, every ``R``-th is a service frame, carrying the oldest waiting reply or
+else the next counter in the rotation 0x10, 0x11, ... 0x1C. Every other frame
+carries the next event word if one is waiting, then a reply if one is waiting,
+and otherwise is idle.
+
+Register-read replies wait in an 8-entry FIFO. A read that finds it full is
+dropped and counted in ``CNT_REPLY_DROPS``.
+
+Scrambler and gearbox
+~~~~~~~~~~~~~~~~~~~~~
+
+Each lane sends its frames bit by bit in the order ``sync[1]``, ``sync[0]``,
+``payload[63]`` ... ``payload[0]``. The payload bits (not the sync bits) pass
+through a self-synchronizing scrambler, ``x^58 + x^39 + 1``::
+
+  out = in XOR s[38] XOR s[57]
+
+where ``s[0]`` is the previous scrambled bit of that lane. The scrambler state
+is all ones after reset. The gearbox packs four frames (264 bits) into 33
+lane bytes, first bit in bit 7, so the stream has no gaps.
+
+PRBS
+~~~~
+
+In PRBS mode each lane sends the PRBS-31 sequence ``x^31 + x^28 + 1`` instead
+of frames, 8 bits a cycle with the first in bit 7, from a generator set to all
+ones when PRBS mode is entered. Every lane sends the same sequence.
+
+Observation points
+------------------
+
+The empty-event latency runs from the decode cycle of the trigger frame (the
+cycle after its nibble ``n3``) to the cycle in which the header enters the
+framer. That second point is internal: it is the cycle in which
+``u_framer.i_word_valid`` and ``u_framer.o_word_ready`` are both high and
+``u_framer.i_word.control`` is set, in the instance ``u_framer`` of
+``sgr_top``.
+
+Error handling
+--------------
+
+=================================================== =================================================== ============================
+Condition                                           Action                                              Recorded in
+=================================================== =================================================== ============================
+Invalid symbol or bad frame                          Frame discarded, counts towards lock loss           CNT_CMD_ERRORS (while locked)
+8 consecutive bad frames, or 8 misaligned syncs      Lock lost, search restarts                          CNT_LOCK_LOSSES
+Register write cut short, unknown or RO address      Command dropped                                     CNT_CMD_ERRORS
+Continuation without a write                         Frame ignored                                       CNT_CMD_ERRORS
+Read of an undefined address                         No reply                                            CNT_CMD_ERRORS
+Strobe not exactly one in nine                       Phase realigned to the strobe                       CNT_STROBE_ERRORS
+Latency write out of range or in flight              Rejected, register unchanged                        STATUS bit 1, CNT_LATENCY_REJECTS
+Trigger table full                                   Header-only event, dropped flag                     CNT_DROPPED
+Selected crossing older than V                       Header-only event, incomplete flag                  CNT_INCOMPLETE
+Event queue full                                     Trigger lost, lost flag on newest queued event      CNT_LOST
+Region buffer full                                   Record lost, overflow flag on the events            CNT_LOST_RECORDS
+Event over 1024 records                              1024 sent, truncated flag                           CNT_TRUNCATED
+Record count differs from records merged             Event sent as merged                                CNT_INTERNAL_ERRORS
+Register read with the reply FIFO full               Reply dropped                                       CNT_REPLY_DROPS
+TMR copy disagrees                                   Copy rewritten                                      CNT_TMR_CORRECTIONS
+Pixel configuration access while busy                Access dropped                                      CNT_CMD_ERRORS
+=================================================== =================================================== ============================
+
+Requests that meet
+------------------
+
+======================================================== ==========================================================
+Meeting                                                  Outcome
+======================================================== ==========================================================
+Trigger and expiry of the same stamp                     Cannot meet: the expiry of ``s`` follows every trigger
+                                                         that can select ``s`` by ``D_EXP`` crossings
+External and internal trigger at one crossing            One event, external tag, internal flag
+BCR flag and triggers in one frame                       BCR first, all four triggers use the new base
+ECR and a trigger                                        Different frames, handled in frame order
+Latency write and a trigger in flight                    Write rejected
+Clear and an event being sent                            Event ends at once, queued headers become dropped
+Clear and triggers during it                             Events flagged incomplete
+Two register reads and one free reply entry              First queued, second dropped and counted
+Register write and the same register's TMR correction    Write wins
+Global pulse counter clear and a counter increment       Clear wins in that cycle
+New hit and a full region buffer of matched records      Record lost, overflow counted and flagged
+Reply and event word for one frame slot                  Event word first, reply waits for a free slot
+Service slot and a waiting reply                         Reply goes out in the service frame
+Injection frame while an injection is pending            Second ignored
+Readout of a record and the write of its ToT             Cannot meet: ToT is final 16 crossings after the hit,
+                                                         and the latency is at least 32
+======================================================== ==========================================================

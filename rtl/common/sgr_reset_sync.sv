@@ -1,0 +1,18 @@
+// Reset synchronizer: asynchronous assertion is not used, the block resets synchronously
+module sgr_reset_sync #(
+  parameter int unsigned STAGES = 2
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  output logic o_rst_n
+);
+
+  logic [STAGES-1:0] stage_r;
+
+  always_ff @(posedge i_clk) begin
+    stage_r <= {stage_r[STAGES-2:0], i_rst_n};
+  end
+
+  assign o_rst_n = stage_r[STAGES-1] & i_rst_n;
+
+endmodule
