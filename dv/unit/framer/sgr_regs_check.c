@@ -1,0 +1,42 @@
+/* Register header check against values typed from the interface specification */
+#include "sgr_regs.h"
+
+/* C99 has no _Static_assert, so the GNU extension marker keeps -pedantic quiet */
+#define SGR_STATIC_ASSERT(condition, message) __extension__ _Static_assert(condition, message)
+
+SGR_STATIC_ASSERT(SGR_REG_CHIP_ID == 0x00, "CHIP_ID address");
+SGR_STATIC_ASSERT(SGR_REG_LATENCY == 0x01, "LATENCY address");
+SGR_STATIC_ASSERT(SGR_REG_CTRL == 0x02, "CTRL address");
+SGR_STATIC_ASSERT(SGR_REG_SERVICE_RATIO == 0x03, "SERVICE_RATIO address");
+SGR_STATIC_ASSERT(SGR_REG_STATUS == 0x08, "STATUS address");
+SGR_STATIC_ASSERT(SGR_REG_CNT_TRIGGERS == 0x10, "CNT_TRIGGERS address");
+SGR_STATIC_ASSERT(SGR_REG_CNT_LATENCY_REJECTS == 0x1A, "CNT_LATENCY_REJECTS address");
+SGR_STATIC_ASSERT(SGR_REG_CNT_REPLY_DROPS == 0x1C, "CNT_REPLY_DROPS address");
+SGR_STATIC_ASSERT(SGR_REG_CNT_REPLY_DROPS - SGR_COUNTER_BASE == SGR_CNT_REPLY_DROPS,
+               "counter index");
+SGR_STATIC_ASSERT(SGR_COUNTER_BASE + SGR_N_COUNTERS - 1 == 0x1C, "counter range");
+SGR_STATIC_ASSERT(SGR_CHIP_ID_VALUE == 0x5347, "CHIP_ID value");
+SGR_STATIC_ASSERT(SGR_LATENCY_RESET(511) == 400, "LATENCY reset");
+SGR_STATIC_ASSERT(SGR_LATENCY_RESET(63) == 63, "LATENCY reset at small MAX_LATENCY");
+SGR_STATIC_ASSERT(SGR_CTRL_RESET(4) == 3, "CTRL reset");
+SGR_STATIC_ASSERT(SGR_SERVICE_RATIO_RESET == 64, "SERVICE_RATIO reset");
+SGR_STATIC_ASSERT(SGR_INJ_CONF_RESET == 0x0010, "INJ_CONF reset");
+SGR_STATIC_ASSERT(SGR_CTRL_PRBS_MASK == (1u << 2), "CTRL PRBS bit");
+SGR_STATIC_ASSERT(SGR_CTRL_SELFTRIG_MASK == (1u << SGR_CTRL_SELFTRIG_SHIFT), "CTRL mask/shift");
+SGR_STATIC_ASSERT(SGR_INJ_CONF_PHASE_MASK >> SGR_INJ_CONF_PHASE_SHIFT == 0xF, "INJ_CONF phase");
+SGR_STATIC_ASSERT(SGR_PIXCFG_CTRL_ALL_MASK == 0x80, "PIXCFG_CTRL all columns");
+SGR_STATIC_ASSERT(SGR_STATUS_PIXCFG_BUSY_MASK == 0x8, "STATUS pixcfg busy");
+SGR_STATIC_ASSERT(SGR_CMD_RDREG == 21 && SGR_CMD_GPULSE == 23 && SGR_CMD_CONT3 == 27, "command codes");
+SGR_STATIC_ASSERT(SGR_SYNC_FRAME == 0x93D4, "sync frame");
+SGR_STATIC_ASSERT(SGR_GPULSE_PIXCFG_CAPTURE == 0x8, "global pulse capture");
+SGR_STATIC_ASSERT(SGR_SYNC_DATA == 1 && SGR_SYNC_CTRL == 2, "frame sync");
+SGR_STATIC_ASSERT(SGR_CTRL_TYPE_ALIGN == 3 && SGR_CTRL_TYPE_SERVICE == 2, "control types");
+SGR_STATIC_ASSERT(SGR_SERVICE_ADDR_SHIFT == 20 && SGR_SERVICE_REPLY_BIT == 61, "service fields");
+SGR_STATIC_ASSERT(SGR_HDR_COUNT_SHIFT == 30 && SGR_HDR_DROPPED_BIT == 16, "header fields");
+SGR_STATIC_ASSERT(SGR_HDR_RECORD_COUNT_MASK == 0x7FF, "header record count");
+
+static const unsigned char symbols[32] = SGR_SYMBOL_TABLE_INIT;
+
+int sgr_regs_check(void);
+
+int sgr_regs_check(void) { return symbols[16] == 0x93 && symbols[31] == 0xD4; }

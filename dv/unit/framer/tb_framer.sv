@@ -1,0 +1,807 @@
+// Framer unit testbench with a lane receiver written from the link rules
+// The testbench computes in blocking assignments inside its clocked process
+/* verilator lint_off BLKSEQ */
+// Stimulus signals start at known values and are then driven by the processes
+/* verilator lint_off PROCASSINIT */
+// Lane and counter indices are plain ints, wider than the arrays they select
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_framer;
+  import sgr_pkg::*;
+
+  parameter int unsigned N_LANES = 4;
+
+  localparam int unsigned FRAME_BITS = 66;
+  localparam int unsigned LOCK_HEADERS = 32;
+  localparam int unsigned SKEW_MAX = 44;
+  localparam int unsigned WORD_DEPTH = 8;
+  localparam int unsigned REPLY_DEPTH = 8;
+  localparam longint WAIT_BOUND = 30;
+  localparam longint POP_WINDOW = 16;
+  localparam longint COUNTER_WINDOW = 40;
+  localparam longint FIRST_FRAME_BOUND = 16;
+  localparam longint MAX_CYCLES = 400000;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  typedef enum int {
+    MARK_NONE,
+    MARK_RESET,
+    MARK_PRBS
+  } mark_e;
+
+  typedef struct {
+    mark_e mark;
+    logic [1:0] sync;
+    logic [63:0] payload;
+    longint t;
+  } rx_frame_t;
+
+  typedef struct {
+    int epoch;
+    int gid;
+    logic control;
+    logic [63:0] word;
+    longint accepted;
+  } exp_word_t;
+
+  typedef struct {
+    int epoch;
+    int gid;
+    reply_t reply;
+    longint accepted;
+  } exp_reply_t;
+
+  typedef struct {
+    longint cycle;
+    int first_gid;
+    int accepted_gids;
+    bit dropped;
+  } offer_t;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic word_valid = 1'b0;
+  link_word_t word = '0;
+  logic word_ready;
+  logic reply_valid = 1'b0;
+  reply_t reply = '0;
+  logic reply_drop;
+  logic [N_COUNTERS-1:0][COUNTER_W-1:0] counters = '0;
+  ctrl_reg_t ctrl = '0;
+  logic [15:0] service_ratio = '0;
+  logic [N_LANES*8-1:0] lane_data;
+
+  sgr_framer #(
+      .N_LANES(N_LANES)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_word_valid   (word_valid),
+      .i_word         (word),
+      .o_word_ready   (word_ready),
+      .i_reply_valid  (reply_valid),
+      .i_reply        (reply),
+      .o_reply_drop   (reply_drop),
+      .i_counters     (counters),
+      .i_ctrl         (ctrl),
+      .i_service_ratio(service_ratio),
+      .o_lane_data    (lane_data)
+  );
+
+  always #5 clk = ~clk;
+
+  // Run settings
+  int unsigned seed;
+  int unsigned active_field;
+  int unsigned ratio;
+  int unsigned lanes;
+  int unsigned ratio_eff;
+  bit do_prbs;
+  int skew[N_LANES];
+  longint cycle = 0;
+  int errors = 0;
+
+  // Stimulus controls, set by the main sequence
+  int word_rate = 0;
+  int reply_rate = 0;
+  int burst_left = 0;
+  bit first_after_reset = 0;
+  bit started = 0;
+
+  // Stimulus side bookkeeping
+  int tb_epoch = 0;
+  bit prev_rst_n = 1'b1;
+  int word_gid = 0;
+  int reply_gid = 0;
+  int word_epoch_first[int];
+  int reply_epoch_first[int];
+  longint release_cycle[int];
+  exp_word_t exp_words[$];
+  exp_reply_t exp_replies[$];
+  longint word_sent_t[int];
+  longint reply_sent_t[int];
+  offer_t ready_low[$];
+  int ready_low_epoch[$];
+  offer_t reply_offers[$];
+  int reply_offer_epoch[$];
+  bit reply_pending = 0;
+  reply_t reply_pending_data;
+  longint reply_pending_cycle;
+  int drops = 0;
+  int replies_sent = 0;
+  int words_sent = 0;
+  int counters_sent = 0;
+  int idles_seen = 0;
+  longint counter_change[N_COUNTERS][$];
+  logic [15:0] counter_hist[N_COUNTERS][$];
+
+  // PRBS capture
+  longint prbs_enter = NEVER;
+  longint prbs_exit = NEVER;
+  logic [7:0] prbs_bytes[N_LANES][$];
+  longint prbs_times[N_LANES][$];
+
+  // Lane receivers
+  typedef struct {
+    logic [7:0] data;
+    bit zero_due;
+    longint t;
+  } lane_entry_t;
+
+  lane_entry_t delay_line[N_LANES][$];
+  longint rx_bits[N_LANES][$];
+  bit rx_locked[N_LANES];
+  bit rx_resync[N_LANES];
+  bit rx_discard[N_LANES];
+  bit rx_in_reset[N_LANES];
+  bit rx_in_prbs[N_LANES];
+  logic [57:0] rx_hist[N_LANES];
+  rx_frame_t lane_frames[N_LANES][$];
+
+  // Reassembly and scoreboard
+  bit asm_synced = 0;
+  bit asm_from_reset = 1;
+  longint asm_slot = 0;
+  int sb_epoch = 0;
+  bit sb_phase_known = 0;
+  int sb_since = 0;
+  bit sb_rot_known = 0;
+  int sb_rot = 0;
+  int slots_seen = 0;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("N_LANES=%0d active=%0d ratio=%0d seed=%0d cycle=%0d: %s", N_LANES, active_field, ratio,
+           seed, cycle, what);
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // Independent PRBS-31 model, x^31 + x^28 + 1, all ones at start
+  function automatic void prbs_model(int count, ref logic [7:0] bytes[$]);
+    logic [30:0] s = '1;
+    logic b;
+    bytes.delete();
+    for (int n = 0; n < count; n++) begin
+      logic [7:0] v;
+      for (int i = 7; i >= 0; i--) begin
+        b = s[30] ^ s[27];
+        s = {s[29:0], b};
+        v[i] = b;
+      end
+      bytes.push_back(v);
+    end
+  endfunction
+
+  function automatic logic [15:0] counter_value(int index, longint at);
+    logic [15:0] v = counter_hist[index][0];
+    foreach (counter_change[index][i]) begin
+      if (counter_change[index][i] <= at) v = counter_hist[index][i];
+    end
+    return v;
+  endfunction
+
+  function automatic bit counter_seen(int index, logic [15:0] value, longint t);
+    if (counter_value(index, t - COUNTER_WINDOW) == value) return 1;
+    foreach (counter_change[index][i]) begin
+      if (counter_change[index][i] > t - COUNTER_WINDOW && counter_change[index][i] <= t &&
+          counter_hist[index][i] == value)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Receiver: block lock, descrambling, deframing
+  function automatic bit header_ok(int lane, int at);
+    bit b1 = rx_bits[lane][at][0];
+    bit b0 = rx_bits[lane][at+1][0];
+    return b1 != b0;
+  endfunction
+
+  function automatic void rx_reset(int lane, mark_e mark);
+    rx_frame_t f;
+    rx_bits[lane].delete();
+    rx_locked[lane] = 0;
+    rx_resync[lane] = (mark == MARK_PRBS);
+    rx_hist[lane] = '1;
+    f.mark = mark;
+    f.sync = 0;
+    f.payload = 0;
+    f.t = 0;
+    lane_frames[lane].push_back(f);
+  endfunction
+
+  function automatic void rx_byte(int lane, lane_entry_t e);
+    if (e.zero_due) begin
+      if (e.data != 0) fail($sformatf("lane %0d not zero in reset", lane));
+      if (!rx_in_reset[lane]) rx_reset(lane, MARK_RESET);
+      rx_in_reset[lane] = 1;
+      rx_in_prbs[lane]  = 0;
+      return;
+    end
+    rx_in_reset[lane] = 0;
+    if (e.t >= prbs_enter && e.t < prbs_exit) begin
+      if (!rx_in_prbs[lane]) rx_reset(lane, MARK_PRBS);
+      rx_in_prbs[lane] = 1;
+      prbs_bytes[lane].push_back(e.data);
+      prbs_times[lane].push_back(e.t);
+      return;
+    end
+    if (rx_in_prbs[lane]) begin
+      rx_in_prbs[lane] = 0;
+      rx_discard[lane] = 1;
+    end
+    for (int i = 7; i >= 0; i--) rx_bits[lane].push_back((e.t << 1) | longint'(e.data[i]));
+
+    while (!rx_locked[lane] && rx_bits[lane].size() >= LOCK_HEADERS * FRAME_BITS) begin
+      bit ok = 1;
+      for (int k = 0; k < LOCK_HEADERS; k++) begin
+        if (!header_ok(lane, k * FRAME_BITS)) begin
+          ok = 0;
+          break;
+        end
+      end
+      if (ok) begin
+        rx_locked[lane] = 1;
+      end else begin
+        longint b = rx_bits[lane].pop_front();
+        if (!rx_resync[lane] && b[0])
+          fail($sformatf("lane %0d sent ones before its first frame", lane));
+      end
+    end
+
+    while (rx_locked[lane] && rx_bits[lane].size() >= FRAME_BITS) begin
+      rx_frame_t f;
+      longint b;
+      b = rx_bits[lane].pop_front();
+      f.t = b >>> 1;
+      f.sync[1] = b[0];
+      b = rx_bits[lane].pop_front();
+      f.sync[0] = b[0];
+      if (f.sync != SYNC_DATA && f.sync != SYNC_CTRL)
+        fail($sformatf("lane %0d bad sync header %b at t=%0d after lock", lane, f.sync, f.t));
+      for (int i = 63; i >= 0; i--) begin
+        logic y;
+        b = rx_bits[lane].pop_front();
+        y = b[0];
+        f.payload[i] = y ^ rx_hist[lane][38] ^ rx_hist[lane][57];
+        rx_hist[lane] = {rx_hist[lane][56:0], y};
+      end
+      f.mark = MARK_NONE;
+      if (rx_discard[lane]) begin
+        // Descrambler history not yet filled from this stream
+        rx_discard[lane] = 0;
+      end else begin
+        lane_frames[lane].push_back(f);
+      end
+    end
+  endfunction
+
+  // Scoreboard of one logical frame
+  function automatic void sb_frame(int lane, rx_frame_t f);
+    logic [1:0] kind = f.payload[63:62];
+    bit is_word = (f.sync == SYNC_DATA) || (kind == CTRL_HEADER);
+    bit is_service = (f.sync == SYNC_CTRL) && (kind == CTRL_SERVICE);
+    bit is_reply = is_service && f.payload[61];
+    bit is_counter = is_service && !f.payload[61];
+    bit is_idle = (f.sync == SYNC_CTRL) && (kind == CTRL_IDLE);
+    bit service_pos = 0;
+    bit word_waits;
+    bit reply_waits;
+
+    if (f.sync == SYNC_CTRL && kind == CTRL_ALIGN) begin
+      fail($sformatf("alignment frame outside an alignment slot, lane %0d slot %0d", lane, asm_slot
+           ));
+      return;
+    end
+
+    // Service position
+    if (ratio_eff != 0) begin
+      if (!sb_phase_known && is_counter) begin
+        sb_phase_known = 1;
+        sb_since = ratio_eff - 1;
+      end
+      if (sb_phase_known) begin
+        service_pos = (sb_since + 1 == ratio_eff);
+        sb_since = service_pos ? 0 : sb_since + 1;
+      end
+    end
+    if (service_pos && !is_service)
+      fail($sformatf("logical frame at a service position is not a service frame (t=%0d)", f.t));
+    if (is_counter && !service_pos)
+      fail($sformatf("counter frame outside a service position (t=%0d)", f.t));
+
+    word_waits = exp_words.size() != 0 && exp_words[0].epoch == sb_epoch &&
+        exp_words[0].accepted + WAIT_BOUND <= f.t;
+    reply_waits = exp_replies.size() != 0 && exp_replies[0].epoch == sb_epoch &&
+        exp_replies[0].accepted + WAIT_BOUND <= f.t;
+    if (!service_pos && word_waits && !is_word)
+      fail(
+          $sformatf(
+          "event word waiting since %0d but frame at t=%0d carries none", exp_words[0].accepted, f.t
+          ));
+    if (service_pos && reply_waits && !is_reply)
+      fail($sformatf(
+           "reply waiting since %0d but service frame at t=%0d carries a counter",
+           exp_replies[0].accepted,
+           f.t
+           ));
+    if (is_idle && reply_waits) fail($sformatf("idle frame at t=%0d while a reply waits", f.t));
+
+    if (is_word) begin
+      if (exp_words.size() == 0 || exp_words[0].epoch != sb_epoch) begin
+        fail($sformatf("unexpected event word %h sync %b", f.payload, f.sync));
+      end else begin
+        exp_word_t e = exp_words.pop_front();
+        if (e.control != (f.sync == SYNC_CTRL) || e.word != f.payload)
+          fail($sformatf(
+               "event word %0d expected %0b/%h seen sync %b payload %h",
+               e.gid,
+               e.control,
+               e.word,
+               f.sync,
+               f.payload
+               ));
+        word_sent_t[e.gid] = f.t;
+        words_sent++;
+      end
+    end else if (is_service) begin
+      if ((f.payload & ~64'hE000_0000_01F0_FFFF) != 0)
+        fail($sformatf("service frame with stray bits %h", f.payload));
+      if (is_reply) begin
+        if (exp_replies.size() == 0 || exp_replies[0].epoch != sb_epoch) begin
+          fail($sformatf("unexpected reply %h", f.payload));
+        end else begin
+          exp_reply_t e = exp_replies.pop_front();
+          if (f.payload[24:20] != e.reply.addr || f.payload[15:0] != e.reply.data)
+            fail($sformatf(
+                 "reply %0d expected %h/%h seen %h", e.gid, e.reply.addr, e.reply.data, f.payload));
+          reply_sent_t[e.gid] = f.t;
+          replies_sent++;
+        end
+      end else begin
+        int index = int'(f.payload[24:20]) - int'(COUNTER_BASE);
+        if (ratio_eff == 0) fail("counter frame with the service ratio off");
+        if (index < 0 || index >= N_COUNTERS) begin
+          fail($sformatf("counter address %h out of range", f.payload[24:20]));
+        end else begin
+          if (sb_rot_known && index != sb_rot)
+            fail($sformatf(
+                 "counter rotation expected %h seen %h", sb_rot + COUNTER_BASE, f.payload[24:20]));
+          sb_rot_known = 1;
+          sb_rot = (index + 1) % N_COUNTERS;
+          if (!counter_seen(index, f.payload[15:0], f.t))
+            fail($sformatf(
+                 "counter %h value %h not held near t=%0d", f.payload[24:20], f.payload[15:0], f.t
+                 ));
+          counters_sent++;
+        end
+      end
+    end else if (is_idle) begin
+      if (f.payload != 0) fail($sformatf("idle frame with payload %h", f.payload));
+      idles_seen++;
+    end else begin
+      fail($sformatf("unknown frame sync %b payload %h", f.sync, f.payload));
+    end
+  endfunction
+
+  function automatic void sb_end_epoch(mark_e mark);
+    if (mark == MARK_PRBS && (exp_words.size() != 0 || exp_replies.size() != 0))
+      fail("words or replies outstanding when PRBS mode was entered");
+    while (exp_words.size() != 0 && exp_words[0].epoch <= sb_epoch) void'(exp_words.pop_front());
+    while (exp_replies.size() != 0 && exp_replies[0].epoch <= sb_epoch)
+    void'(exp_replies.pop_front());
+    sb_epoch++;
+    asm_synced = 0;
+    asm_from_reset = (mark == MARK_RESET);
+    sb_phase_known = (mark == MARK_RESET);
+    sb_since = 0;
+    sb_rot_known = (mark == MARK_RESET);
+    sb_rot = 0;
+  endfunction
+
+  // Lane reassembly on the alignment frames
+  function automatic void reassemble();
+    forever begin
+      int markers = 0;
+      bit all_align = 1;
+      bit same_t = 1;
+      longint t_min = NEVER;
+
+      // Lanes at or above A carry only idle frames
+      for (int l = lanes; l < N_LANES; l++) begin
+        while (lane_frames[l].size() != 0) begin
+          rx_frame_t f = lane_frames[l].pop_front();
+          if (f.mark == MARK_NONE && (f.sync != SYNC_CTRL || f.payload != 0))
+            fail($sformatf("inactive lane %0d sent %b/%h", l, f.sync, f.payload));
+        end
+      end
+
+      for (int l = 0; l < lanes; l++) begin
+        if (lane_frames[l].size() == 0) return;
+      end
+      for (int l = 0; l < lanes; l++) begin
+        rx_frame_t f = lane_frames[l][0];
+        if (f.mark != MARK_NONE) markers++;
+        if (f.mark != MARK_NONE || f.sync != SYNC_CTRL || f.payload != {CTRL_ALIGN, 62'd0})
+          all_align = 0;
+        if (f.t != lane_frames[0][0].t) same_t = 0;
+        if (f.mark == MARK_NONE && f.t < t_min) t_min = f.t;
+      end
+
+      if (markers == lanes) begin
+        mark_e mark = lane_frames[0][0].mark;
+        for (int l = 0; l < lanes; l++) begin
+          if (lane_frames[l][0].mark != mark) fail("lanes disagree on the stream break");
+          void'(lane_frames[l].pop_front());
+        end
+        sb_end_epoch(mark);
+        continue;
+      end
+
+      if (!asm_synced) begin
+        if (markers == 0 && all_align && same_t) begin
+          asm_synced = 1;
+          asm_slot   = 0;
+          if (asm_from_reset && lane_frames[0][0].t > release_cycle[sb_epoch] + FIRST_FRAME_BOUND)
+            fail($sformatf(
+                 "first frame at t=%0d, reset ended at %0d",
+                 lane_frames[0][0].t,
+                 release_cycle[sb_epoch]
+                 ));
+        end else begin
+          if (asm_from_reset && markers == 0) begin
+            for (int l = 0; l < lanes; l++)
+            $display(
+                "lane %0d first frame t=%0d sync %b payload %h",
+                l,
+                lane_frames[l][0].t,
+                lane_frames[l][0].sync,
+                lane_frames[l][0].payload
+            );
+            fail("first frames after reset are not alignment frames on every lane");
+          end
+          asm_from_reset = 0;
+          for (int l = 0; l < lanes; l++) begin
+            if (lane_frames[l][0].mark == MARK_NONE && lane_frames[l][0].t == t_min)
+              void'(lane_frames[l].pop_front());
+          end
+          continue;
+        end
+      end
+
+      if (markers != 0) begin
+        fail("stream break on some lanes only");
+        for (int l = 0; l < lanes; l++) begin
+          if (lane_frames[l][0].mark == MARK_NONE) void'(lane_frames[l].pop_front());
+        end
+        continue;
+      end
+
+      // One lane slot, lanes in logical order
+      if (!same_t) fail($sformatf("slot %0d not sent in lockstep", asm_slot));
+      for (int l = 0; l < lanes; l++) begin
+        rx_frame_t f = lane_frames[l].pop_front();
+        if (asm_slot % longint'(ALIGN_INTERVAL) == 0) begin
+          if (f.sync != SYNC_CTRL || f.payload != {CTRL_ALIGN, 62'd0})
+            fail($sformatf("lane %0d slot %0d is not an alignment frame", l, asm_slot));
+        end else begin
+          sb_frame(l, f);
+        end
+      end
+      asm_slot++;
+      slots_seen++;
+    end
+  endfunction
+
+  // Per-cycle driver and receiver
+  always @(posedge clk) begin
+    bit zero_due;
+    cycle <= cycle + 1;
+    zero_due = !prev_rst_n;
+
+    // Reset bookkeeping
+    if (!rst_n && prev_rst_n) begin
+      tb_epoch++;
+      word_epoch_first[tb_epoch]  = word_gid;
+      reply_epoch_first[tb_epoch] = reply_gid;
+    end
+    if (rst_n && !prev_rst_n) release_cycle[tb_epoch] = cycle;
+    prev_rst_n <= rst_n;
+
+    // Port checks in reset
+    if (started && !rst_n && word_ready) fail("o_word_ready high in reset");
+    if (started && zero_due && reply_drop) fail("o_reply_drop in reset");
+
+    // Replies: the drop answer comes one cycle later
+    if (started && reply_drop && !reply_pending) fail("o_reply_drop without a reply");
+    if (reply_pending && rst_n) begin
+      offer_t o;
+      o.cycle = reply_pending_cycle;
+      o.first_gid = reply_epoch_first[tb_epoch];
+      o.accepted_gids = reply_gid;
+      o.dropped = reply_drop;
+      reply_offers.push_back(o);
+      reply_offer_epoch.push_back(tb_epoch);
+      if (reply_drop) begin
+        drops++;
+      end else begin
+        exp_reply_t e;
+        e.epoch = tb_epoch;
+        e.gid = reply_gid++;
+        e.reply = reply_pending_data;
+        e.accepted = reply_pending_cycle;
+        exp_replies.push_back(e);
+        reply_sent_t[e.gid] = NEVER;
+      end
+    end
+    reply_pending = reply_valid && rst_n;
+    reply_pending_data = reply;
+    reply_pending_cycle = cycle;
+
+    // Event words
+    if (rst_n && !word_ready) begin
+      offer_t o;
+      o.cycle = cycle;
+      o.first_gid = word_epoch_first[tb_epoch];
+      o.accepted_gids = word_gid;
+      o.dropped = 0;
+      ready_low.push_back(o);
+      ready_low_epoch.push_back(tb_epoch);
+    end
+    if (first_after_reset && rst_n && word_valid && !word_ready)
+      fail("word not taken in the first cycle after reset");
+    if (word_valid && word_ready) begin
+      exp_word_t e;
+      e.epoch = tb_epoch;
+      e.gid = word_gid++;
+      e.control = word.control;
+      e.word = word.word;
+      e.accepted = cycle;
+      exp_words.push_back(e);
+      word_sent_t[e.gid] = NEVER;
+    end
+    if (!(word_valid && !word_ready)) begin
+      link_word_t w;
+      w.control = ($urandom_range(99) < 20);
+      w.word = {$urandom, $urandom};
+      if (w.control) w.word[63:62] = CTRL_HEADER;
+      word <= w;
+      word_valid <= first_after_reset || ($urandom_range(99) < word_rate);
+    end
+
+    // New reply offers
+    begin
+      reply_t r;
+      r.addr = reg_addr_t'($urandom);
+      r.data = reg_data_t'($urandom);
+      reply <= r;
+      if (burst_left > 0) begin
+        reply_valid <= 1'b1;
+        burst_left  <= burst_left - 1;
+      end else begin
+        reply_valid <= first_after_reset || ($urandom_range(999) < reply_rate);
+      end
+    end
+
+    // Counters change now and then
+    if ($urandom_range(99) == 0) begin
+      int index;
+      logic [15:0] v;
+      index = $urandom_range(N_COUNTERS - 1);
+      v = 16'($urandom);
+      counters[index] <= v;
+      counter_change[index].push_back(cycle + 1);
+      counter_hist[index].push_back(v);
+    end
+
+    // Lane skew and receivers
+    for (int l = 0; l < N_LANES && started; l++) begin
+      lane_entry_t e;
+      e.data = lane_data[8*l+:8];
+      e.zero_due = zero_due;
+      e.t = cycle;
+      delay_line[l].push_back(e);
+      if (delay_line[l].size() > skew[l]) rx_byte(l, delay_line[l].pop_front());
+    end
+    reassemble();
+    if (!rst_n) started = 1;
+
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: seed=%0d cycle=%0d", seed, cycle);
+  end
+
+  // Handshake counts against the FIFO depths, once the stream is in
+  function automatic int sent_by(ref longint sent_t[int], input int first, input int last,
+                                 input longint at);
+    int n = 0;
+    for (int g = last - 1; g >= first; g--) begin
+      if (sent_t[g] <= at) begin
+        n = g - first + 1;
+        break;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic void final_checks();
+    foreach (ready_low[i]) begin
+      offer_t o = ready_low[i];
+      int in_system = o.accepted_gids - o.first_gid - sent_by(
+          word_sent_t, o.first_gid, o.accepted_gids, o.cycle
+      );
+      if (in_system < WORD_DEPTH) begin
+        fail($sformatf("o_word_ready low at %0d with %0d words in the framer", o.cycle, in_system));
+        break;
+      end
+    end
+    foreach (reply_offers[i]) begin
+      offer_t o = reply_offers[i];
+      int in_system = o.accepted_gids - o.first_gid - sent_by(
+          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle
+      );
+      int leaving = sent_by(
+          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle + POP_WINDOW
+      ) - sent_by(
+          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle
+      );
+      if (o.dropped && in_system < REPLY_DEPTH) begin
+        fail($sformatf("reply at %0d dropped with %0d replies in the framer", o.cycle, in_system));
+        break;
+      end
+      if (!o.dropped && in_system - leaving >= REPLY_DEPTH) begin
+        fail($sformatf("reply at %0d taken with a full reply FIFO (%0d)", o.cycle, in_system));
+        break;
+      end
+    end
+  endfunction
+
+  task automatic run_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset(int n);
+    // The flag is raised a cycle early so that the driver offers a word and a
+    // reply in the first cycle out of reset, and checks them at its end
+    rst_n <= 1'b0;
+    run_cycles(n - 1);
+    first_after_reset <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    first_after_reset <= 1'b0;
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    word_rate  = 0;
+    reply_rate = 0;
+    while ((exp_words.size() != 0 || exp_replies.size() != 0 || reply_pending || word_valid) &&
+           waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000)
+      fail($sformatf("%0d words and %0d replies never sent", exp_words.size(), exp_replies.size()));
+  endtask
+
+  task automatic traffic(int n);
+    for (int i = 0; i < n; i += 100) begin
+      word_rate  = ($urandom_range(3) == 0) ? 100 : $urandom_range(60);
+      reply_rate = $urandom_range(30);
+      if ($urandom_range(7) == 0) begin
+        burst_left = 24;
+        word_rate  = 100;
+      end
+      run_cycles(100);
+    end
+  endtask
+
+  task automatic check_prbs();
+    logic [7:0] model[$];
+    int found = -1;
+    prbs_model(int'(prbs_exit - prbs_enter) + 16, model);
+    for (int l = 0; l < N_LANES; l++) begin
+      int lane_found = -1;
+      for (int d = 1; d <= 8 && lane_found < 0; d++) begin
+        int checked = 0;
+        bit ok = 1;
+        foreach (prbs_bytes[l][i]) begin
+          longint k = prbs_times[l][i] - prbs_enter - longint'(d);
+          if (k >= 0) begin
+            checked++;
+            if (prbs_bytes[l][i] != model[k]) begin
+              ok = 0;
+              break;
+            end
+          end
+        end
+        if (ok && checked >= 400) lane_found = d;
+      end
+      if (lane_found < 0) fail($sformatf("lane %0d does not send PRBS-31 from all ones", l));
+      else if (found >= 0 && lane_found != found) fail("PRBS lanes not in lockstep");
+      found = lane_found;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("active=%d", active_field)) active_field = N_LANES;
+    if (!$value$plusargs("ratio=%d", ratio)) ratio = 64;
+    if (!$value$plusargs("prbs=%d", do_prbs)) do_prbs = 0;
+    void'($urandom(seed));
+    lanes = (active_field < N_LANES) ? active_field : N_LANES;
+    ratio_eff = (ratio == 0) ? 0 : (ratio < 4) ? 4 : ratio;
+    for (int l = 0; l < N_LANES; l++) skew[l] = (l == 0) ? 0 : $urandom_range(SKEW_MAX);
+    for (int i = 0; i < N_COUNTERS; i++) begin
+      counters[i] = 16'h1000 * 16'(i) + 16'($urandom_range(255));
+      counter_change[i].push_back(0);
+      counter_hist[i].push_back(counters[i]);
+    end
+    ctrl = '0;
+    ctrl.active_lanes_m1 = 2'(active_field - 1);
+    service_ratio = 16'(ratio);
+
+    // Reset, traffic, reset in mid-traffic, traffic, drain
+    run_cycles(5);
+    do_reset(4);
+    traffic(6000);
+    do_reset(2 + $urandom_range(8));
+    traffic(6000);
+    drain();
+
+    if (do_prbs) begin
+      run_cycles(50);
+      prbs_enter = cycle + 1;
+      ctrl.prbs_enable <= 1'b1;
+      tb_epoch++;
+      word_epoch_first[tb_epoch] = word_gid;
+      reply_epoch_first[tb_epoch] = reply_gid;
+      release_cycle[tb_epoch] = prbs_enter;
+      run_cycles(800);
+      prbs_exit = cycle + 1;
+      ctrl.prbs_enable <= 1'b0;
+      run_cycles(SKEW_MAX + 20);
+      check_prbs();
+
+      // Relock mid-stream, then traffic again
+      while (!asm_synced || (ratio_eff != 0 && !sb_phase_known)) @(posedge clk);
+      traffic(4000);
+      drain();
+    end
+
+    // Quiet link: counters and idle frames only
+    run_cycles(3000);
+    final_checks();
+    if (words_sent < 500) fail($sformatf("only %0d event words checked", words_sent));
+    if (replies_sent < 50) fail($sformatf("only %0d replies checked", replies_sent));
+    if (drops == 0) fail("the reply FIFO never overflowed");
+    if (ready_low.size() == 0) fail("o_word_ready never went low");
+    if (ratio_eff != 0 && counters_sent < 5) fail("too few counter frames");
+    if (idles_seen == 0) fail("no idle frames seen");
+    $display("words %0d replies %0d drops %0d counters %0d idles %0d slots %0d", words_sent,
+             replies_sent, drops, counters_sent, idles_seen, slots_seen);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
