@@ -1,0 +1,597 @@
+// Event builder testbench with behavioural trigger queue and column readouts
+`timescale 1ps / 1ps
+module tb_builder;
+  import sgr_pkg::*;
+
+  parameter int unsigned REGION_COLS = 4;
+
+  localparam int unsigned HALF_PERIOD = 1389;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned COLUMN_ROWS = 80;
+  localparam int unsigned READ_SETTLE = 12;
+  localparam int unsigned CLEAR_CYCLES = CLEAR_CROSSINGS * PHASES;
+  localparam int unsigned HEADER_LATENCY_MAX = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  logic event_valid = 1'b0;
+  event_entry_t event_entry = '0;
+  logic event_ready;
+  logic [REGION_COLS-1:0] col_valid = '0;
+  col_record_t [REGION_COLS-1:0] col_record = '0;
+  logic [REGION_COLS-1:0] col_ready;
+  slot_ptr_t [REGION_COLS-1:0] col_passed = '0;
+  logic count_valid = 1'b0;
+  logic [REGION_COLS-1:0][COL_COUNT_W-1:0] col_count = '0;
+  logic slot_release_valid;
+  slot_t slot_release;
+  logic item_valid;
+  enc_item_t item;
+  logic item_ready = 1'b1;
+  logic cnt_truncated;
+  logic cnt_internal_error;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  sgr_event_builder #(
+      .REGION_COLS(REGION_COLS)
+  ) u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_clear             (clear),
+      .i_event_valid       (event_valid),
+      .i_event             (event_entry),
+      .o_event_ready       (event_ready),
+      .i_col_valid         (col_valid),
+      .i_col_record        (col_record),
+      .o_col_ready         (col_ready),
+      .i_col_passed        (col_passed),
+      .i_count_valid       (count_valid),
+      .i_col_count         (col_count),
+      .o_slot_release_valid(slot_release_valid),
+      .o_slot_release      (slot_release),
+      .o_item_valid        (item_valid),
+      .o_item              (item),
+      .i_item_ready        (item_ready),
+      .o_cnt_truncated     (cnt_truncated),
+      .o_cnt_internal_error(cnt_internal_error)
+  );
+
+  int unsigned seed = 1;
+  int unsigned ready_pct = 100;
+  int unsigned push_pct = 70;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string what);
+    $fatal(1, "builder cols %0d seed %0d cycle %0d: %s", REGION_COLS, seed, cycle, what);
+  endfunction
+
+  // Handshakes sampled at the rising edge
+  logic [REGION_COLS-1:0] popped = '0;
+  logic event_taken = 1'b0;
+  logic item_taken = 1'b0;
+  enc_item_t item_seen;
+  logic release_seen = 1'b0;
+  slot_t release_slot_seen;
+  logic truncated_seen = 1'b0;
+  logic internal_seen = 1'b0;
+
+  always @(posedge clk) begin
+    popped <= col_ready & col_valid;
+    event_taken <= event_valid && event_ready;
+    item_taken <= item_valid && item_ready;
+    item_seen <= item;
+    release_seen <= slot_release_valid;
+    release_slot_seen <= slot_release;
+    truncated_seen <= cnt_truncated;
+    internal_seen <= cnt_internal_error;
+  end
+
+  // Model state
+  typedef struct {
+    event_entry_t entry;
+    bit data;
+    int unsigned generation;
+    int unsigned sum;
+    int unsigned records;
+    bit [31:0] first_id;
+    longint unsigned count_cycle;
+  } model_event_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [REGION_COLS-1:0][COL_COUNT_W-1:0] counts;
+  } count_pulse_t;
+
+  model_event_t queue[$];
+  model_event_t sent[$];
+  count_pulse_t pulses[$];
+  longint unsigned trigger_cycle[$];
+  col_record_t pending[REGION_COLS][$];
+  int unsigned pending_gen[REGION_COLS][$];
+  col_record_t fifo[REGION_COLS][$];
+  int unsigned column_gen[REGION_COLS];
+  int unsigned column_wait[REGION_COLS];
+  slot_ptr_t alloc_ptr = '0;
+  slot_ptr_t release_ptr = '0;
+  int unsigned next_event_num = 0;
+  bit [31:0] next_id = 1;
+  int unsigned clear_left = 0;
+  int unsigned column_clear_left = 0;
+  int unsigned quiet_left = 0;
+
+  // Scoreboard state
+  bit in_event = 1'b0;
+  model_event_t current;
+  bit current_cut = 1'b0;
+  bit got[bit [31:0]];
+  int unsigned forwarded = 0;
+  int unsigned truncated_expected = 0;
+  int unsigned truncated_count = 0;
+  int unsigned internal_expected = 0;
+  int unsigned internal_count = 0;
+  int unsigned events_done = 0;
+  int unsigned records_done = 0;
+  int unsigned cut_events = 0;
+  int unsigned dropped_events = 0;
+  int unsigned max_in_use = 0;
+  longint unsigned latencies[$];
+  bit measure_latency = 1'b0;
+
+  // Trigger requests from the stimulus
+  typedef struct {
+    bit header_only;
+    int unsigned per_column[REGION_COLS];
+    int count_offset;
+  } request_t;
+
+  request_t requests[$];
+
+  function automatic void request(bit header_only, int unsigned records, bit every_column,
+                                  int count_offset);
+    request_t r;
+    if (records > REGION_COLS * COLUMN_ROWS) records = REGION_COLS * COLUMN_ROWS;
+    r.header_only  = header_only;
+    r.count_offset = count_offset;
+    foreach (r.per_column[x]) r.per_column[x] = every_column ? 1 : 0;
+    for (int unsigned i = (every_column ? REGION_COLS : 0); i < records; i++) begin
+      int unsigned x;
+      do x = $urandom % REGION_COLS; while (r.per_column[x] >= COLUMN_ROWS);
+      r.per_column[x]++;
+    end
+    requests.push_back(r);
+  endfunction
+
+  function automatic void model_reset();
+    queue.delete();
+    sent.delete();
+    pulses.delete();
+    trigger_cycle.delete();
+    requests.delete();
+    for (int x = 0; x < REGION_COLS; x++) begin
+      pending[x].delete();
+      pending_gen[x].delete();
+      fifo[x].delete();
+      column_gen[x]  = 0;
+      column_wait[x] = 0;
+    end
+    alloc_ptr = '0;
+    release_ptr = '0;
+    next_event_num = 0;
+    clear_left = 0;
+    column_clear_left = 0;
+    in_event = 1'b0;
+  endfunction
+
+  function automatic void issue(request_t r);
+    model_event_t ev;
+    slot_ptr_t in_use;
+    if (queue.size() >= EVENT_QUEUE_DEPTH) return;
+    ev.entry = '0;
+    ev.entry.count = $urandom;
+    ev.entry.tag = TAG_W'($urandom);
+    ev.entry.event_num = EVENT_NUM_W'(next_event_num);
+    ev.entry.flags.overflow = ($urandom % 8 == 0);
+    ev.entry.flags.internal = ($urandom % 8 == 0);
+    next_event_num++;
+    in_use = alloc_ptr - release_ptr;
+    ev.data = 1'b0;
+    ev.sum = 0;
+    ev.records = 0;
+    ev.count_cycle = 0;
+    if (clear_left != 0) begin
+      ev.entry.flags.incomplete = 1'b1;
+    end else if (!r.header_only && in_use >= SLOT_PTR_W'(SLOTS)) begin
+      ev.entry.flags.dropped = 1'b1;
+    end else if (!r.header_only) begin
+      count_pulse_t pulse;
+      int unsigned  generation = trigger_cycle.size();
+      ev.data = 1'b1;
+      ev.generation = generation;
+      ev.entry.has_slot = 1'b1;
+      ev.entry.slot = alloc_ptr[SLOT_W-1:0];
+      ev.first_id = next_id;
+      alloc_ptr++;
+      if (int'(in_use) + 1 > int'(max_in_use)) max_in_use = int'(in_use) + 1;
+      pulse.due = cycle + MATCH_COUNT_DELAY;
+      for (int unsigned x = 0; x < REGION_COLS; x++) begin
+        pulse.counts[x] = COL_COUNT_W'(r.per_column[x]);
+        for (int unsigned i = 0; i < r.per_column[x]; i++) begin
+          col_record_t rec;
+          rec = '0;
+          rec.slot = ev.entry.slot;
+          rec.col = COL_W'(x);
+          rec.row = ROW_W'(i);
+          rec.data.hitmap = hitmap_t'($urandom) | 16'h0001;
+          rec.data.phase = {$urandom, $urandom};
+          rec.data.tot = {32'(generation), next_id};
+          next_id++;
+          pending[x].push_back(rec);
+          pending_gen[x].push_back(generation);
+          ev.records++;
+        end
+      end
+      ev.sum = ev.records + r.count_offset;
+      if (r.count_offset != 0) begin
+        for (int unsigned x = 0; x < REGION_COLS; x++) begin
+          if (int'(pulse.counts[x]) + r.count_offset >= 0 &&
+              int'(pulse.counts[x]) + r.count_offset < 128) begin
+            pulse.counts[x] = COL_COUNT_W'(int'(pulse.counts[x]) + r.count_offset);
+            break;
+          end
+        end
+      end
+      pulses.push_back(pulse);
+      trigger_cycle.push_back(cycle);
+    end
+    queue.push_back(ev);
+  endfunction
+
+  // Expected header of an event as the builder must send it
+  function automatic header_t expected_header(model_event_t ev);
+    header_t h;
+    h = '0;
+    h.ctrl_type = CTRL_HEADER;
+    h.count = ev.entry.count;
+    h.tag = ev.entry.tag;
+    h.event_num = ev.entry.event_num;
+    h.flags = ev.entry.flags;
+    if (ev.data) begin
+      h.flags.truncated = (ev.sum > MAX_RECORDS);
+      h.record_count = RECORD_COUNT_W'((ev.sum > MAX_RECORDS) ? MAX_RECORDS : ev.sum);
+    end
+    return h;
+  endfunction
+
+  function automatic bit slot_has_records(slot_t slot);
+    for (int x = 0; x < REGION_COLS; x++) begin
+      foreach (pending[x][i]) if (pending[x][i].slot == slot) return 1'b1;
+      foreach (fifo[x][i]) if (fifo[x][i].slot == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_item(enc_item_t it);
+    case (it.kind)
+      ENC_HEADER: begin
+        header_t h;
+        if (in_event) fail("header before the end of the previous event");
+        if (sent.size() == 0) fail("header with no event taken");
+        current = sent.pop_front();
+        h = expected_header(current);
+        if (it.header != h) fail($sformatf("header expected %h seen %h", h, it.header));
+        // The transfer is seen at the falling edge after it, one count later
+        if (measure_latency && current.data) latencies.push_back(cycle - current.count_cycle - 1);
+        in_event = 1'b1;
+        current_cut = 1'b0;
+        got.delete();
+        forwarded = 0;
+        if (current.data && current.sum > MAX_RECORDS) truncated_expected++;
+        if (!current.data && current.entry.flags.dropped) dropped_events++;
+      end
+      ENC_RECORD: begin
+        bit [31:0] id;
+        int unsigned generation;
+        logic [63:0] marks;
+        if (!in_event) fail("record outside an event");
+        if (!current.data) fail("record in a header-only event");
+        marks = it.record.data.tot;
+        id = marks[31:0];
+        generation = marks[63:32];
+        if (generation != current.generation || id < current.first_id ||
+            id >= current.first_id + current.records)
+          fail($sformatf(
+               "record %0d of generation %0d in the event of generation %0d",
+               id,
+               generation,
+               current.generation
+               ));
+        if (it.record.slot != current.entry.slot) fail("record slot differs from the event slot");
+        if (got.exists(id)) fail($sformatf("record %0d sent twice", id));
+        got[id] = 1'b1;
+        forwarded++;
+        records_done++;
+        if (forwarded > MAX_RECORDS) fail("more than 1024 records forwarded");
+      end
+      ENC_END: begin
+        int unsigned want;
+        if (!in_event) fail("end outside an event");
+        want = (current.records > MAX_RECORDS) ? MAX_RECORDS : current.records;
+        if (current.data && !current_cut && forwarded != want)
+          fail($sformatf(
+               "event of generation %0d sent %0d records, expected %0d",
+               current.generation,
+               forwarded,
+               want
+               ));
+        if (current.data && !current_cut && current.sum != current.records) internal_expected++;
+        if (current_cut && current.data) cut_events++;
+        in_event = 1'b0;
+        events_done++;
+      end
+      default: fail("unknown item kind");
+    endcase
+  endfunction
+
+  // One model step per falling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      // Handshakes of the last rising edge
+      if (event_taken) sent.push_back(queue.pop_front());
+      for (int x = 0; x < REGION_COLS; x++) if (popped[x]) void'(fifo[x].pop_front());
+      if (item_taken) check_item(item_seen);
+      if (truncated_seen) truncated_count++;
+      if (internal_seen) internal_count++;
+      if (release_seen) begin
+        if (clear) fail("slot returned during a clear");
+        if (release_slot_seen != release_ptr[SLOT_W-1:0])
+          fail($sformatf(
+               "slot %0d returned, expected %0d", release_slot_seen, release_ptr[SLOT_W-1:0]));
+        if (release_ptr == alloc_ptr) fail("slot returned that was never taken");
+        if (slot_has_records(release_slot_seen))
+          fail($sformatf("slot %0d returned with records still in the columns", release_slot_seen));
+        release_ptr++;
+      end
+
+      // Clear, as the trigger control and the columns see it
+      if (clear_left != 0) begin
+        clear_left--;
+        if (clear_left == 0) begin
+          alloc_ptr   = '0;
+          release_ptr = '0;
+          trigger_cycle.delete();
+        end
+      end
+      if (column_clear_left != 0) begin
+        column_clear_left--;
+        for (int x = 0; x < REGION_COLS; x++) begin
+          pending[x].delete();
+          pending_gen[x].delete();
+          fifo[x].delete();
+          column_gen[x] = 0;
+        end
+      end
+      if (clear && in_event) current_cut = 1'b1;
+
+      // New triggers, one per cycle
+      if (requests.size() != 0) issue(requests.pop_front());
+
+      // Count pulses
+      count_valid = 1'b0;
+      col_count   = '0;
+      if (pulses.size() != 0 && pulses[0].due <= cycle) begin
+        count_pulse_t pulse;
+        pulse = pulses.pop_front();
+        count_valid = 1'b1;
+        col_count = pulse.counts;
+        foreach (queue[i])
+        if (queue[i].data && queue[i].count_cycle == 0) begin
+          queue[i].count_cycle = cycle;
+          break;
+        end
+        foreach (sent[i])
+        if (sent[i].data && sent[i].count_cycle == 0) begin
+          sent[i].count_cycle = cycle;
+          break;
+        end
+      end
+
+      // Columns read their slots in order, each at its own pace
+      for (int x = 0; x < REGION_COLS; x++) begin
+        int unsigned g;
+        g = column_gen[x];
+        if (column_clear_left == 0 && g < trigger_cycle.size() &&
+            cycle >= trigger_cycle[g] + READ_SETTLE) begin
+          if (pending[x].size() != 0 && pending_gen[x][0] == g) begin
+            if (fifo[x].size() < COL_FIFO_DEPTH && ($urandom % 100) < push_pct) begin
+              fifo[x].push_back(pending[x].pop_front());
+              void'(pending_gen[x].pop_front());
+            end
+          end else if (column_wait[x] != 0) begin
+            column_wait[x]--;
+          end else begin
+            column_gen[x]++;
+            column_wait[x] = $urandom % 4;
+          end
+        end
+      end
+    end
+
+    // Drive the ports
+    event_valid = rst_n && queue.size() != 0;
+    event_entry = (queue.size() != 0) ? queue[0].entry : '0;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      col_valid[x]  = rst_n && fifo[x].size() != 0;
+      col_record[x] = (fifo[x].size() != 0) ? fifo[x][0] : '0;
+      col_passed[x] = slot_ptr_t'(column_gen[x]);
+    end
+    clear = (clear_left != 0);
+    item_ready = ($urandom % 100) < ready_pct;
+  end
+
+  // Stimulus helpers
+  function automatic void start_clear();
+    clear_left = CLEAR_CYCLES;
+    column_clear_left = CLEAR_CYCLES + FANOUT_DELAY;
+    // Queued events leave as dropped header-only events
+    foreach (queue[i]) begin
+      queue[i].data = 1'b0;
+      queue[i].entry.has_slot = 1'b0;
+      queue[i].entry.slot = '0;
+      queue[i].entry.flags.dropped = 1'b1;
+    end
+  endfunction
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_done(int unsigned limit);
+    int unsigned guard = 0;
+    while (requests.size() != 0 || queue.size() != 0 || sent.size() != 0 || in_event ||
+           pulses.size() != 0 || alloc_ptr != release_ptr || item_valid) begin
+      @(negedge clk);
+      guard++;
+      if (guard > limit) fail("traffic did not drain");
+    end
+  endtask
+
+  task automatic random_traffic(int unsigned events, int unsigned max_records);
+    for (int unsigned e = 0; e < events; e++) begin
+      int unsigned kind = $urandom % 10;
+      if (kind == 0) request(1'b1, 0, 1'b0, 0);
+      else if (kind == 1) request(1'b0, 0, 1'b0, 0);
+      else request(1'b0, $urandom % (max_records + 1), 1'b0, 0);
+      idle(1 + $urandom % 40);
+    end
+  endtask
+
+  initial begin
+    int unsigned big_records;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("push_pct=%d", push_pct));
+    void'($urandom(seed));
+    big_records = (REGION_COLS * COLUMN_ROWS < 400) ? REGION_COLS * COLUMN_ROWS : 400;
+    idle(5);
+    rst_n = 1'b1;
+
+    // Empty-event latency with nothing queued, data and header-only
+    begin
+      int unsigned saved;
+      saved = ready_pct;
+      ready_pct = 100;
+      measure_latency = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        request(1'b0, 0, 1'b0, 0);
+        idle(60 + i);
+        request(1'b1, 0, 1'b0, 0);
+        idle(20);
+      end
+      wait_done(2000);
+      measure_latency = 1'b0;
+      ready_pct = saved;
+      foreach (latencies[i]) begin
+        if (latencies[i] != latencies[0] || latencies[i] > HEADER_LATENCY_MAX)
+          fail($sformatf(
+               "count to header latency %0d, first %0d, limit %0d",
+               latencies[i],
+               latencies[0],
+               HEADER_LATENCY_MAX
+               ));
+      end
+      if (latencies.size() != 6) fail("latency not measured");
+      $display("builder: count to header %0d cycles", latencies[0]);
+    end
+
+    // Random traffic with out-of-order column arrival
+    random_traffic(150, 3 * REGION_COLS);
+    wait_done(100000);
+
+    // Full merge, empty data events and header-only events back to back
+    request(1'b0, 2 * REGION_COLS, 1'b1, 0);
+    request(1'b0, 0, 1'b0, 0);
+    request(1'b1, 0, 1'b0, 0);
+    request(1'b0, 0, 1'b0, 0);
+    request(1'b0, REGION_COLS, 1'b1, 0);
+    wait_done(20000);
+
+    // Truncation and count mismatches
+    if (REGION_COLS * COLUMN_ROWS > MAX_RECORDS) begin
+      request(1'b0,
+              (REGION_COLS * COLUMN_ROWS < MAX_RECORDS + 77) ?
+                        REGION_COLS * COLUMN_ROWS : MAX_RECORDS + 77,
+              1'b0, 0);
+      request(1'b0, 5, 1'b0, 0);
+      wait_done(100000);
+      if (truncated_count != 1 || truncated_expected != 1) fail("truncation not counted once");
+    end
+    request(1'b0, 10, 1'b0, 1);
+    request(1'b0, 10, 1'b0, -1);
+    request(1'b0, 3, 1'b0, 0);
+    wait_done(20000);
+    if (internal_count != 2 || internal_expected != 2)
+      fail($sformatf("internal errors %0d, expected %0d and 2", internal_count, internal_expected));
+
+    // A big_records event and then a burst of more triggers than slots
+    request(1'b0, big_records, 1'b0, 0);
+    idle(2);
+    for (int i = 0; i < 40; i++) begin
+      request(1'b0, 1, 1'b0, 0);
+      idle(3);
+    end
+    wait_done(200000);
+    if (max_in_use != SLOTS) fail($sformatf("burst filled %0d slots, expected all", max_in_use));
+
+    // Clear in the middle of an event
+    request(1'b0, big_records, 1'b0, 0);
+    request(1'b0, 4, 1'b0, 0);
+    request(1'b1, 0, 1'b0, 0);
+    while (!(in_event && current.data && forwarded > 3)) @(negedge clk);
+    start_clear();
+    idle(20);
+    request(1'b0, 4, 1'b0, 0);
+    while (clear_left != 0) @(negedge clk);
+    idle(300);
+    wait_done(20000);
+    if (cut_events != 1) fail($sformatf("%0d events cut by the clear, expected 1", cut_events));
+    random_traffic(30, 2 * REGION_COLS);
+    wait_done(100000);
+
+    // Reset in mid-traffic, then an event in the first cycle after it
+    random_traffic(10, 2 * REGION_COLS);
+    request(1'b0, big_records, 1'b0, 0);
+    idle(30);
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    request(1'b1, 0, 1'b0, 0);
+    request(1'b0, 6, 1'b0, 0);
+    begin
+      int unsigned done_before;
+      done_before = events_done;
+      wait_done(20000);
+      if (events_done != done_before + 2) fail("events after reset missing");
+    end
+    random_traffic(40, 3 * REGION_COLS);
+    wait_done(100000);
+
+    if (internal_count != internal_expected) fail("unexpected internal error");
+    if (truncated_count != truncated_expected) fail("unexpected truncation count");
+    $display("builder: cols %0d, %0d events, %0d records, %0d header-only dropped, %0d cut",
+             REGION_COLS, events_done, records_done, dropped_events, cut_events);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #(longint'(2 * HALF_PERIOD) * WATCHDOG_CYCLES);
+    $fatal(1, "builder cols %0d seed %0d: watchdog at cycle %0d", REGION_COLS, seed, cycle);
+  end
+
+endmodule

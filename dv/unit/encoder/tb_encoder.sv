@@ -1,0 +1,662 @@
+// Hit encoder testbench: items in, link words decoded back by an independent decoder
+`timescale 1ps / 1ps
+module tb_encoder;
+  import sgr_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1389;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned HEADER_LATENCY_MAX = 3;
+  localparam real RATE_BITS_MAX = 40.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic item_valid = 1'b0;
+  enc_item_t item = '0;
+  logic item_ready;
+  logic word_valid;
+  link_word_t word;
+  logic word_ready = 1'b1;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  sgr_hit_encoder u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_item_valid(item_valid),
+      .i_item      (item),
+      .o_item_ready(item_ready),
+      .o_word_valid(word_valid),
+      .o_word      (word),
+      .i_word_ready(word_ready)
+  );
+
+  // Settings
+  int unsigned seed = 1;
+  int unsigned ready_pct = 100;
+  int unsigned gap_pct = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Expected events, in send order
+  typedef struct {
+    header_t header;
+    col_record_t records[$];
+    bit check_example;
+  } exp_event_t;
+
+  exp_event_t expected[$];
+  int unsigned events_checked = 0;
+  int unsigned records_checked = 0;
+  bit measuring = 1'b0;
+  longint unsigned measure_bits = 0;
+  longint unsigned measure_records = 0;
+  longint unsigned measure_words = 0;
+
+  // Normative example of the record code section
+  localparam string EXAMPLE_BITS = "1000100000101011000100010000111100";
+  string example_bits;
+
+  function automatic exp_event_t empty_event();
+    exp_event_t ev;
+    ev.header = '0;
+    ev.records.delete();
+    ev.check_example = 1'b0;
+    return ev;
+  endfunction
+
+  // Driver, working on falling edges
+  logic taken = 1'b0;
+
+  always @(posedge clk) taken <= item_valid && item_ready;
+
+  task automatic wait_taken();
+    do @(negedge clk); while (!taken);
+  endtask
+  task automatic send(input enc_item_t next);
+    item = next;
+    item_valid = 1'b1;
+    wait_taken();
+    item_valid = 1'b0;
+    while (($urandom % 100) < gap_pct) @(negedge clk);
+  endtask
+
+  task automatic send_event(input exp_event_t ev);
+    enc_item_t next;
+    expected.push_back(ev);
+    next = '0;
+    next.kind = ENC_HEADER;
+    next.header = ev.header;
+    send(next);
+    foreach (ev.records[i]) begin
+      next = '0;
+      next.kind = ENC_RECORD;
+      next.record = ev.records[i];
+      send(next);
+    end
+    next = '0;
+    next.kind = ENC_END;
+    send(next);
+  endtask
+
+  function automatic header_t random_header(int unsigned records);
+    header_t h;
+    h = '0;
+    h.ctrl_type = CTRL_HEADER;
+    h.count = $urandom;
+    h.tag = TAG_W'($urandom);
+    h.event_num = EVENT_NUM_W'($urandom);
+    h.flags = flags_t'($urandom);
+    h.record_count = RECORD_COUNT_W'(records);
+    return h;
+  endfunction
+
+  function automatic col_record_t make_record(int unsigned col, int unsigned row, hitmap_t hitmap,
+                                              bit one_phase);
+    col_record_t r;
+    phase_t shared;
+    r = '0;
+    r.slot = SLOT_W'($urandom);
+    r.col = COL_W'(col);
+    r.row = ROW_W'(row);
+    r.data.hitmap = hitmap;
+    shared = phase_t'($urandom % PHASES);
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      // Unfired pixels carry junk, which the code must ignore
+      r.data.phase[p] = one_phase && hitmap[p] ? shared : phase_t'($urandom);
+      r.data.tot[p]   = tot_t'($urandom);
+      if (hitmap[p] && !one_phase) r.data.phase[p] = phase_t'($urandom % PHASES);
+    end
+    return r;
+  endfunction
+
+  function automatic hitmap_t random_hitmap();
+    hitmap_t hitmap;
+    do hitmap = hitmap_t'($urandom); while (hitmap == '0);
+    if (($urandom % 2) == 0)
+      hitmap = hitmap & hitmap_t'($urandom) | hitmap_t'(1 << ($urandom % 16));
+    return hitmap;
+  endfunction
+
+  // Monitor and decoder
+  bit stream[$];
+  int stream_pos;
+  int unsigned stream_words;
+  bit in_event = 1'b0;
+  longint unsigned header_seen_cycle;
+
+  function automatic int unsigned take_bits(int unsigned n);
+    int unsigned value = 0;
+    for (int unsigned i = 0; i < n; i++) begin
+      if (stream_pos >= stream.size()) begin
+        $error("encoder seed %0d cycle %0d: event %0d runs past its data words", seed, cycle,
+               events_checked);
+        return value;
+      end
+      value = (value << 1) | int'(stream[stream_pos]);
+      stream_pos++;
+    end
+    return value;
+  endfunction
+
+  function automatic void read_node(output bit first, output bit second);
+    if (take_bits(1) == 1) begin
+      first  = 1'b1;
+      second = (take_bits(1) == 1);
+    end else begin
+      first  = 1'b0;
+      second = 1'b1;
+    end
+  endfunction
+
+  function automatic hitmap_t decode_pair(int unsigned row, int unsigned half_col);
+    bit first, second;
+    hitmap_t hitmap = '0;
+    read_node(first, second);
+    if (first) hitmap[4*row+2*half_col] = 1'b1;
+    if (second) hitmap[4*row+2*half_col+1] = 1'b1;
+    return hitmap;
+  endfunction
+
+  function automatic hitmap_t decode_quad(int unsigned half, int unsigned half_col);
+    bit first, second;
+    hitmap_t hitmap = '0;
+    read_node(first, second);
+    if (first) hitmap |= decode_pair(2 * half, half_col);
+    if (second) hitmap |= decode_pair(2 * half + 1, half_col);
+    return hitmap;
+  endfunction
+
+  function automatic hitmap_t decode_half(int unsigned half);
+    bit first, second;
+    hitmap_t hitmap = '0;
+    read_node(first, second);
+    if (first) hitmap |= decode_quad(half, 0);
+    if (second) hitmap |= decode_quad(half, 1);
+    return hitmap;
+  endfunction
+
+  function automatic hitmap_t decode_tree();
+    bit first, second;
+    hitmap_t hitmap = '0;
+    read_node(first, second);
+    if (first) hitmap |= decode_half(0);
+    if (second) hitmap |= decode_half(1);
+    return hitmap;
+  endfunction
+
+  // Address form the specification asks for: 0, 1 or 2
+  function automatic int expected_form(int prev_col, int prev_row, int col, int row);
+    if (col == prev_col && row - prev_row >= 1 && row - prev_row <= 8) return 0;
+    if (col - prev_col >= 1 && col - prev_col <= 8) return 1;
+    return 2;
+  endfunction
+
+  function automatic void check_event(exp_event_t ev);
+    int prev_col = 0;
+    int prev_row = 0;
+    int unsigned total_bits;
+    int unsigned words_needed;
+    stream_pos = 0;
+    foreach (ev.records[i]) begin
+      col_record_t r;
+      int form, col, row, start;
+      hitmap_t hitmap;
+      bit shared;
+      int unsigned shared_phase;
+      bit all_same;
+      phase_t first_phase;
+      r = ev.records[i];
+      start = stream_pos;
+      if (take_bits(1) == 0) begin
+        form = 0;
+        col  = prev_col;
+        row  = prev_row + 1 + int'(take_bits(3));
+      end else if (take_bits(1) == 0) begin
+        form = 1;
+        col  = prev_col + 1 + int'(take_bits(3));
+        row  = int'(take_bits(7));
+      end else begin
+        form = 2;
+        col  = int'(take_bits(7));
+        row  = int'(take_bits(7));
+      end
+      if (col != int'(r.col) || row != int'(r.row))
+        $error(
+            "encoder seed %0d event %0d record %0d: address expected %0d,%0d seen %0d,%0d",
+            seed,
+            events_checked,
+            i,
+            r.col,
+            r.row,
+            col,
+            row
+        );
+      if (form != expected_form(prev_col, prev_row, int'(r.col), int'(r.row)))
+        $error(
+            "encoder seed %0d event %0d record %0d: address form expected %0d seen %0d",
+            seed,
+            events_checked,
+            i,
+            expected_form(
+                prev_col, prev_row, int'(r.col), int'(r.row)
+            ),
+            form
+        );
+      prev_col = int'(r.col);
+      prev_row = int'(r.row);
+      hitmap   = decode_tree();
+      if (hitmap != r.data.hitmap)
+        $error(
+            "encoder seed %0d event %0d record %0d: hitmap expected %h seen %h",
+            seed,
+            events_checked,
+            i,
+            r.data.hitmap,
+            hitmap
+        );
+      all_same = 1'b1;
+      first_phase = '0;
+      for (int p = REGION_PIXELS - 1; p >= 0; p--)
+      if (r.data.hitmap[p]) first_phase = r.data.phase[p];
+      for (int p = 0; p < REGION_PIXELS; p++)
+      if (r.data.hitmap[p] && r.data.phase[p] != first_phase) all_same = 1'b0;
+      shared = (take_bits(1) == 0);
+      if (shared != all_same)
+        $error(
+            "encoder seed %0d event %0d record %0d: shared phase form expected %0d seen %0d",
+            seed,
+            events_checked,
+            i,
+            all_same,
+            shared
+        );
+      if (shared) begin
+        shared_phase = take_bits(4);
+        if (shared_phase != int'(first_phase))
+          $error(
+              "encoder seed %0d event %0d record %0d: phase expected %0d seen %0d",
+              seed,
+              events_checked,
+              i,
+              first_phase,
+              shared_phase
+          );
+      end else begin
+        for (int p = 0; p < REGION_PIXELS; p++) begin
+          if (r.data.hitmap[p]) begin
+            int unsigned ph = take_bits(4);
+            if (ph != int'(r.data.phase[p]))
+              $error(
+                  "encoder seed %0d event %0d record %0d: pixel %0d phase expected %0d seen %0d",
+                  seed,
+                  events_checked,
+                  i,
+                  p,
+                  r.data.phase[p],
+                  ph
+              );
+          end
+        end
+      end
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        if (r.data.hitmap[p]) begin
+          int unsigned tot = take_bits(4);
+          if (tot != int'(r.data.tot[p]))
+            $error(
+                "encoder seed %0d event %0d record %0d: pixel %0d ToT expected %0d seen %0d",
+                seed,
+                events_checked,
+                i,
+                p,
+                r.data.tot[p],
+                tot
+            );
+        end
+      end
+      if (ev.check_example && i == 1) begin
+        string seen = "";
+        for (int b = start; b < stream_pos; b++) seen = {seen, stream[b] ? "1" : "0"};
+        example_bits = seen;
+        if (seen != EXAMPLE_BITS)
+          $error("encoder seed %0d: worked example expected %s seen %s", seed, EXAMPLE_BITS, seen);
+      end
+      if (measuring) begin
+        measure_bits += longint'(stream_pos - start);
+        measure_records++;
+      end
+      records_checked++;
+    end
+    total_bits   = stream_pos;
+    words_needed = (total_bits + WORD_W - 1) / WORD_W;
+    if (stream_words != words_needed)
+      $error(
+          "encoder seed %0d event %0d: data words expected %0d seen %0d",
+          seed,
+          events_checked,
+          words_needed,
+          stream_words
+      );
+    for (int b = stream_pos; b < stream.size(); b++)
+    if (stream[b]) begin
+      $error("encoder seed %0d event %0d: padding bit %0d is not zero", seed, events_checked, b);
+      break;
+    end
+    if (measuring) measure_words += stream_words;
+  endfunction
+
+  task automatic close_event();
+    if (in_event) begin
+      check_event(expected.pop_front());
+      events_checked++;
+    end
+    in_event = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && word_valid && word_ready) begin
+      if (word.control) begin
+        close_event();
+        if (expected.size() == 0)
+          $error("encoder seed %0d cycle %0d: unexpected header", seed, cycle);
+        else if (word.word != expected[0].header)
+          $error(
+              "encoder seed %0d cycle %0d: header expected %h seen %h",
+              seed,
+              cycle,
+              expected[0].header,
+              word.word
+          );
+        in_event = 1'b1;
+        stream.delete();
+        stream_words = 0;
+        header_seen_cycle = cycle;
+      end else begin
+        if (!in_event)
+          $error("encoder seed %0d cycle %0d: data word outside an event", seed, cycle);
+        for (int b = WORD_W - 1; b >= 0; b--) stream.push_back(word.word[b]);
+        stream_words++;
+      end
+    end
+  end
+
+  // Backpressure
+  always @(posedge clk) word_ready <= (($urandom % 100) < ready_pct);
+
+  task automatic drain();
+    int unsigned guard = 0;
+    while (expected.size() > 1 || (expected.size() == 1 && !in_event) || u_dut.o_word_valid ||
+           !u_dut.pipe_empty || item_valid) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000) $fatal(1, "encoder seed %0d cycle %0d: drain timed out", seed, cycle);
+    end
+    repeat (4) @(negedge clk);
+    close_event();
+  endtask
+
+  // Stimulus
+  task automatic worked_example();
+    exp_event_t  ev;
+    col_record_t r;
+    ev = empty_event();
+    ev.check_example = 1'b1;
+    r = make_record(3, 9, 16'h0001, 1'b1);
+    ev.records.push_back(r);
+    r = '0;
+    r.col = 5;
+    r.row = 2;
+    r.data.hitmap = 16'h0060;
+    r.data.phase[5] = 4;
+    r.data.phase[6] = 4;
+    r.data.tot[5] = 3;
+    r.data.tot[6] = 12;
+    r.data.phase[0] = 7;
+    r.data.tot[1] = 9;
+    ev.records.push_back(r);
+    ev.header = random_header(2);
+    send_event(ev);
+  endtask
+
+  task automatic corner_events();
+    exp_event_t ev;
+    // Empty events
+    for (int i = 0; i < 3; i++) begin
+      ev = empty_event();
+      ev.header = random_header(0);
+      send_event(ev);
+    end
+    // Every pixel alone, every ToT, shared phase
+    ev = empty_event();
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      col_record_t r = make_record(p, 2 * p, hitmap_t'(1 << p), 1'b1);
+      r.data.tot[p] = tot_t'(p);
+      ev.records.push_back(r);
+    end
+    ev.header = random_header(ev.records.size());
+    send_event(ev);
+    // All sixteen, mixed and shared phases, longest code
+    ev = empty_event();
+    for (int i = 0; i < 6; i++) begin
+      col_record_t r = make_record(10 + 20 * (i % 3), 70 - i, '1, i % 2 == 0);
+      if (i % 2 == 0) r.data.phase[15] = r.data.phase[0] + 1'b1;
+      ev.records.push_back(r);
+    end
+    ev.header = random_header(ev.records.size());
+    send_event(ev);
+    // Address steps of every form and direction
+    ev = empty_event();
+    begin
+      int steps[][2] = '{
+          '{0, 1},
+          '{0, 1},
+          '{0, 8},
+          '{0, 9},
+          '{0, 1},
+          '{1, -20},
+          '{8, 5},
+          '{9, 0},
+          '{-3, 4},
+          '{0, -1},
+          '{0, 0},
+          '{2, 0},
+          '{-30, 30},
+          '{1, 79},
+          '{7, -79},
+          '{0, 8},
+          '{95 - 66, 0}
+      };
+      int col = 0, row = 0;
+      ev.records.push_back(make_record(0, 0, 16'h8000, 1'b0));
+      foreach (steps[i]) begin
+        col += steps[i][0];
+        row += steps[i][1];
+        if (col < 0) col = 0;
+        if (row < 0) row = 0;
+        ev.records.push_back(make_record(col, row, random_hitmap(), i % 3 != 0));
+      end
+      ev.records.push_back(make_record(95, 79, random_hitmap(), 1'b1));
+      ev.records.push_back(make_record(0, 0, random_hitmap(), 1'b1));
+      ev.records.push_back(make_record(8, 1, random_hitmap(), 1'b1));
+      ev.records.push_back(make_record(8, 9, random_hitmap(), 1'b1));
+      ev.records.push_back(make_record(8, 18, random_hitmap(), 1'b1));
+    end
+    ev.header = random_header(ev.records.size());
+    send_event(ev);
+  endtask
+
+  task automatic random_events(int unsigned count);
+    for (int unsigned e = 0; e < count; e++) begin
+      exp_event_t  ev;
+      int unsigned n;
+      ev = empty_event();
+      n  = ($urandom % 4 == 0) ? 0 : $urandom % 40;
+      for (int unsigned i = 0; i < n; i++) begin
+        ev.records.push_back(make_record(
+                             $urandom % 96, $urandom % 80, random_hitmap(), $urandom % 2 == 0));
+      end
+      ev.header = random_header(n);
+      send_event(ev);
+    end
+  endtask
+
+  // Clusters of the rate test at 48 x 40 regions, merged in column order
+  task automatic rate_events(int unsigned count);
+    for (int unsigned e = 0; e < count; e++) begin
+      exp_event_t  ev;
+      int unsigned n;
+      int unsigned cols[$];
+      int unsigned rows[$];
+      ev = empty_event();
+      n  = 8 + $urandom % 15;
+      for (int unsigned i = 0; i < n; i++) begin
+        cols.push_back($urandom % 48);
+      end
+      cols.sort();
+      // Within a column, rows leave lowest first
+      for (int unsigned i = 0; i < n; i++) rows.push_back($urandom % 40);
+      for (int unsigned i = 0; i < n; i++) begin
+        for (int unsigned j = i + 1; j < n; j++) begin
+          if (cols[j] == cols[i] && rows[j] < rows[i]) begin
+            int unsigned t = rows[i];
+            rows[i] = rows[j];
+            rows[j] = t;
+          end
+        end
+      end
+      for (int unsigned i = 0; i < n; i++) begin
+        col_record_t r;
+        hitmap_t hitmap;
+        int unsigned top_row = $urandom % 3;
+        int unsigned left_col = $urandom % 3;
+        int unsigned seed_pixel = $urandom % 4;
+        phase_t phase = phase_t'($urandom % PHASES);
+        hitmap = '0;
+        for (int unsigned k = 0; k < 4; k++) begin
+          if (k == seed_pixel || ($urandom % 2) == 0) hitmap[4*(top_row+k/2)+left_col+k%2] = 1'b1;
+        end
+        r = make_record(cols[i], rows[i], hitmap, 1'b1);
+        for (int p = 0; p < REGION_PIXELS; p++) begin
+          if (hitmap[p]) begin
+            r.data.phase[p] = phase;
+            r.data.tot[p]   = tot_t'(1 + $urandom % 15);
+          end
+        end
+        ev.records.push_back(r);
+      end
+      ev.header = random_header(n);
+      send_event(ev);
+    end
+  endtask
+
+  // Header latency with an idle pipeline
+  task automatic header_latency();
+    exp_event_t ev;
+    enc_item_t next;
+    longint unsigned start;
+    int saved_ready = ready_pct;
+    ready_pct = 100;
+    repeat (20) @(negedge clk);
+    ev = empty_event();
+    ev.header = random_header(0);
+    expected.push_back(ev);
+    next = '0;
+    next.kind = ENC_HEADER;
+    next.header = ev.header;
+    start = cycle;
+    item = next;
+    item_valid = 1'b1;
+    wait_taken();
+    item_valid = 1'b0;
+    while (!(word_valid && word_ready && word.control)) @(negedge clk);
+    $display("encoder: header latency %0d cycles", cycle - start);
+    if (cycle - start > HEADER_LATENCY_MAX)
+      $error(
+          "encoder seed %0d: header latency expected at most %0d seen %0d",
+          seed,
+          HEADER_LATENCY_MAX,
+          cycle - start
+      );
+    next = '0;
+    next.kind = ENC_END;
+    send(next);
+    ready_pct = saved_ready;
+  endtask
+
+  initial begin
+    real average;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($urandom(seed));
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    header_latency();
+    worked_example();
+    corner_events();
+    random_events(300);
+    drain();
+
+    // Reset with traffic in flight, then an item in the first cycle after it
+    fork
+      random_events(5);
+    join_none
+    repeat (40) @(negedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    item_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    expected.delete();
+    in_event = 1'b0;
+    rst_n = 1'b1;
+    random_events(20);
+    drain();
+
+    measuring = 1'b1;
+    rate_events(400);
+    drain();
+    measuring = 1'b0;
+
+    if (example_bits != EXAMPLE_BITS) $error("encoder seed %0d: worked example not checked", seed);
+    if (events_checked < 700)
+      $error("encoder seed %0d: only %0d events checked", seed, events_checked);
+    average = real'(measure_bits) / real'(measure_records);
+    $display("encoder: rate-test records %0d, average %.2f bits per record, %.2f with padding",
+             measure_records, average, real'(measure_words * WORD_W) / real'(measure_records));
+    if (average > RATE_BITS_MAX)
+      $error(
+          "encoder seed %0d: average %.2f bits per record over %.1f", seed, average, RATE_BITS_MAX
+      );
+    $display("encoder: %0d events, %0d records checked", events_checked, records_checked);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #(longint'(2 * HALF_PERIOD) * WATCHDOG_CYCLES);
+    $fatal(1, "encoder seed %0d: watchdog at cycle %0d", seed, cycle);
+  end
+
+endmodule

@@ -1,0 +1,82 @@
+// Packs the nibbles of the fired pixels, lowest pixel first, two register stages
+module sgr_encoder_compact
+  import sgr_pkg::*;
+#(
+    parameter int unsigned NIBBLE_W = 4,
+    parameter int unsigned DATA_W   = REGION_PIXELS * NIBBLE_W,
+    parameter int unsigned COUNT_W  = $clog2(REGION_PIXELS + 1)
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_enable,
+    input  hitmap_t                                   i_hitmap,
+    input  logic    [REGION_PIXELS-1:0][NIBBLE_W-1:0] i_nibbles,
+    output logic    [       DATA_W-1:0]               o_data,
+    output logic    [      COUNT_W-1:0]               o_count
+);
+
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_PIXELS = REGION_PIXELS / GROUPS;
+  localparam int unsigned GROUP_W = GROUP_PIXELS * NIBBLE_W;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_PIXELS + 1);
+  localparam int unsigned PAIR_W = 2 * NIBBLE_W;
+  localparam int unsigned HALF_W = 2 * GROUP_W;
+
+  // Groups of four pixels
+  logic [GROUPS-1:0][GROUP_W-1:0] group_data;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [1:0][PAIR_W-1:0] pair_data;
+      logic [1:0][1:0] pair_count;
+      for (int k = 0; k < 2; k++) begin
+        int unsigned first;
+        first = GROUP_PIXELS * g + 2 * k;
+        pair_data[k] = {(i_hitmap[first] ? i_nibbles[first] : NIBBLE_W'(0)), NIBBLE_W'(0)};
+        pair_data[k] = pair_data[k] | ({(i_hitmap[first+1] ? i_nibbles[first+1] : NIBBLE_W'(0)),
+            NIBBLE_W'(0)} >> (i_hitmap[first] ? NIBBLE_W : 0));
+        pair_count[k] = 2'(i_hitmap[first]) + 2'(i_hitmap[first+1]);
+      end
+      group_data[g] = {pair_data[0], PAIR_W'(0)} |
+          ({pair_data[1], PAIR_W'(0)} >> (NIBBLE_W * pair_count[0]));
+      group_count[g] = GROUP_COUNT_W'(pair_count[0]) + GROUP_COUNT_W'(pair_count[1]);
+    end
+  end
+
+  // Stage 1
+  logic [GROUPS-1:0][GROUP_W-1:0] group_data_r;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      group_data_r  <= group_data;
+      group_count_r <= group_count;
+    end
+  end
+
+  // Halves and the whole region
+  logic [1:0][HALF_W-1:0] half_data;
+  logic [1:0][COUNT_W-1:0] half_count;
+  logic [DATA_W-1:0] region_data;
+  logic [COUNT_W-1:0] region_count;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      half_data[h] = {group_data_r[2*h], GROUP_W'(0)} |
+          ({group_data_r[2*h+1], GROUP_W'(0)} >> (NIBBLE_W * group_count_r[2*h]));
+      half_count[h] = COUNT_W'(group_count_r[2*h]) + COUNT_W'(group_count_r[2*h+1]);
+    end
+    region_data = {half_data[0], HALF_W'(0)} |
+        ({half_data[1], HALF_W'(0)} >> (NIBBLE_W * half_count[0]));
+    region_count = half_count[0] + half_count[1];
+  end
+
+  // Stage 2
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      o_data  <= region_data;
+      o_count <= region_count;
+    end
+  end
+
+endmodule

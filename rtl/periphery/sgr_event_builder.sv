@@ -1,0 +1,372 @@
+// Event builder. Events leave the trigger queue in order and each is sent as a
+// header item, the records of its slot and an end item. The record count of a
+// data event is the column count sum that arrived for its trigger item, so the
+// header leaves as soon as that sum is there. The records are merged from the
+// column FIFOs, and the event ends and its slot is returned only when every
+// column has passed the slot and no record of it is left in a column head or
+// in the merge tree.
+module sgr_event_builder
+  import sgr_pkg::*;
+#(
+    parameter int unsigned REGION_COLS = 96
+) (
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_clear,
+    input  logic                                            i_event_valid,
+    input  event_entry_t                                    i_event,
+    output logic                                            o_event_ready,
+    input  logic         [REGION_COLS-1:0]                  i_col_valid,
+    input  col_record_t  [REGION_COLS-1:0]                  i_col_record,
+    output logic         [REGION_COLS-1:0]                  o_col_ready,
+    input  slot_ptr_t    [REGION_COLS-1:0]                  i_col_passed,
+    input  logic                                            i_count_valid,
+    input  logic         [REGION_COLS-1:0][COL_COUNT_W-1:0] i_col_count,
+    output logic                                            o_slot_release_valid,
+    output slot_t                                           o_slot_release,
+    output logic                                            o_item_valid,
+    output enc_item_t                                       o_item,
+    input  logic                                            i_item_ready,
+    output logic                                            o_cnt_truncated,
+    output logic                                            o_cnt_internal_error
+);
+
+  localparam int unsigned ITEM_DEPTH = 2;
+  localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned SLOT_SPAN = SLOTS;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_MERGE,
+    ST_CLOSE
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+
+  // Column count sums
+  logic sum_valid;
+  logic [EVENT_COUNT_W-1:0] sum;
+  logic count_valid;
+  logic count_ready;
+  logic [EVENT_COUNT_W-1:0] count_head;
+  logic count_pop;
+  logic [$clog2(SLOTS):0] count_level;
+
+  sgr_builder_sum #(
+      .REGION_COLS(REGION_COLS)
+  ) u_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(i_count_valid),
+      .i_count(i_col_count),
+      .o_valid(sum_valid),
+      .o_sum  (sum)
+  );
+
+  sgr_fifo #(
+      .WIDTH(EVENT_COUNT_W),
+      .DEPTH(SLOTS)
+  ) u_count_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(sum_valid),
+      .i_data (sum),
+      .o_ready(count_ready),
+      .o_valid(count_valid),
+      .o_data (count_head),
+      .i_ready(count_pop),
+      .o_count(count_level)
+  );
+
+  // Event selection
+  logic header_only;
+  logic take_event;
+  logic item_ready;
+  logic truncate;
+  header_t header;
+
+  assign header_only = !i_event.has_slot || i_clear;
+  assign truncate = (count_head > EVENT_COUNT_W'(MAX_RECORDS));
+  assign o_event_ready = i_rst_n && (state_r == ST_IDLE) && item_ready &&
+      (header_only || count_valid);
+  assign take_event = i_event_valid && o_event_ready;
+  assign count_pop = take_event && !header_only;
+
+  always_comb begin
+    header = '0;
+    header.ctrl_type = CTRL_HEADER;
+    header.count = i_event.count;
+    header.tag = i_event.tag;
+    header.event_num = i_event.event_num;
+    header.flags = i_event.flags;
+    if (!header_only) begin
+      header.flags.truncated = i_event.flags.truncated || truncate;
+      header.record_count = truncate ? RECORD_COUNT_W'(MAX_RECORDS) : RECORD_COUNT_W'(count_head);
+    end
+  end
+
+  // Current slot, with the wrap bit kept here because slots are returned in order
+  slot_ptr_t next_ptr_r;
+  slot_ptr_t current_ptr_r;
+  logic [EVENT_COUNT_W-1:0] expected_r;
+  logic [EVENT_COUNT_W-1:0] merged_r;
+  logic [SETTLE_W-1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      next_ptr_r <= '0;
+    end else if (count_pop) begin
+      next_ptr_r <= {next_ptr_r[SLOT_W], i_event.slot} + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_ptr_r <= '0;
+      expected_r <= '0;
+      settle_r <= '0;
+    end else if (count_pop) begin
+      current_ptr_r <= {next_ptr_r[SLOT_W], i_event.slot};
+      expected_r <= count_head;
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  // Columns that have passed the current slot
+  logic [REGION_COLS-1:0] col_passed_r;
+  logic all_passed_r;
+
+  for (genvar x = 0; x < REGION_COLS; x++) begin : g_passed
+    slot_ptr_t distance;
+    assign distance = i_col_passed[x] - current_ptr_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        col_passed_r[x] <= 1'b0;
+      end else begin
+        col_passed_r[x] <= (distance != '0) && (distance <= SLOT_PTR_W'(SLOT_SPAN));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      all_passed_r <= 1'b0;
+    end else begin
+      all_passed_r <= &col_passed_r;
+    end
+  end
+
+  // Merge tree
+  logic merge_enable;
+  logic merge_pending;
+  logic merge_empty;
+  logic merge_valid;
+  col_record_t merge_record;
+  logic merge_ready;
+  logic merge_take;
+  logic forward;
+  logic [REGION_COLS-1:0] col_ready;
+
+  assign merge_enable = (state_r == ST_MERGE) && !i_clear;
+  assign forward = (merged_r < EVENT_COUNT_W'(MAX_RECORDS));
+  assign merge_ready = merge_enable && (!forward || item_ready);
+  assign merge_take = merge_valid && merge_ready;
+
+  sgr_builder_merge #(
+      .REGION_COLS(REGION_COLS)
+  ) u_merge (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_enable    (merge_enable),
+      .i_slot      (current_ptr_r[SLOT_W-1:0]),
+      .i_col_valid (i_col_valid),
+      .i_col_record(i_col_record),
+      .o_col_ready (col_ready),
+      .o_pending   (merge_pending),
+      .o_empty     (merge_empty),
+      .o_valid     (merge_valid),
+      .o_record    (merge_record),
+      .i_ready     (merge_ready)
+  );
+
+  assign o_col_ready = i_rst_n ? col_ready : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merged_r <= '0;
+    end else if (count_pop) begin
+      merged_r <= '0;
+    end else if (merge_take && merged_r != '1) begin
+      merged_r <= merged_r + 1'b1;
+    end
+  end
+
+  // End of the event
+  logic merge_done;
+  logic close_data;
+  logic close_clear;
+  logic close_plain;
+  logic push_end;
+
+  assign merge_done = (settle_r == '0) && all_passed_r && !merge_pending && merge_empty;
+  assign close_data = (state_r == ST_MERGE) && !i_clear && merge_done && item_ready;
+  assign close_clear = (state_r == ST_MERGE) && i_clear && item_ready;
+  assign close_plain = (state_r == ST_CLOSE) && item_ready;
+  assign push_end = close_data || close_clear || close_plain;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take_event) begin
+          state_nxt = header_only ? ST_CLOSE : ST_MERGE;
+        end
+      end
+      ST_MERGE: begin
+        if (close_data || close_clear) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      ST_CLOSE: begin
+        if (close_plain) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // Items to the encoder
+  logic item_push;
+  enc_item_t item;
+  logic [$clog2(ITEM_DEPTH):0] item_level_unused;
+
+  always_comb begin
+    item = '0;
+    item_push = 1'b0;
+    if (take_event) begin
+      item.kind   = ENC_HEADER;
+      item.header = header;
+      item_push   = 1'b1;
+    end else if (push_end) begin
+      item.kind = ENC_END;
+      item_push = 1'b1;
+    end else if (merge_take && forward) begin
+      item.kind   = ENC_RECORD;
+      item.record = merge_record;
+      item_push   = 1'b1;
+    end
+  end
+
+  sgr_fifo #(
+      .WIDTH($bits(enc_item_t)),
+      .DEPTH(ITEM_DEPTH)
+  ) u_item_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(item_push),
+      .i_data (item),
+      .o_ready(item_ready),
+      .o_valid(o_item_valid),
+      .o_data (o_item),
+      .i_ready(i_item_ready),
+      .o_count(item_level_unused)
+  );
+
+  // Slot return and counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_slot_release_valid <= 1'b0;
+      o_slot_release <= '0;
+      o_cnt_truncated <= 1'b0;
+      o_cnt_internal_error <= 1'b0;
+    end else begin
+      o_slot_release_valid <= close_data;
+      o_slot_release <= current_ptr_r[SLOT_W-1:0];
+      o_cnt_truncated <= count_pop && truncate;
+      o_cnt_internal_error <= close_data && (merged_r != expected_r);
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  slot_ptr_t release_ptr_r;
+  logic [EVENT_COUNT_W-1:0] forwarded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      release_ptr_r <= '0;
+    end else if (o_slot_release_valid) begin
+      release_ptr_r <= release_ptr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || count_pop) begin
+      forwarded_r <= '0;
+    end else if (item_push && item.kind == ENC_RECORD) begin
+      forwarded_r <= forwarded_r + 1'b1;
+    end
+  end
+
+  // The trigger control turns queued events into dropped ones when a clear starts
+  a_event_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_event_valid && !o_event_ready && !i_clear |=>
+      i_clear || (i_event_valid && $stable(
+      i_event
+  )));
+  a_item_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item
+  ));
+  a_count_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid && !i_clear |-> count_ready);
+  a_count_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_level <= ($clog2(
+      SLOTS
+  ) + 1)'(SLOTS));
+  a_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_pop |-> i_event.slot == next_ptr_r[SLOT_W-1:0]);
+  a_release_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_release_valid |-> o_slot_release == release_ptr_r[SLOT_W-1:0]);
+  a_release_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_release_valid |-> release_ptr_r != next_ptr_r);
+  a_no_release_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_data |-> !i_clear);
+  a_truncation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    forwarded_r <= EVENT_COUNT_W'(MAX_RECORDS));
+  a_records_in_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_take |-> state_r == ST_MERGE);
+  a_one_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_event, push_end, merge_take && forward}
+  ));
+  a_item_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_push |-> item_ready);
+  a_end_after_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_data |-> !merge_valid);
+`endif
+
+endmodule

@@ -1,0 +1,375 @@
+// Hit encoder. Each record becomes a variable-length code (relative address,
+// hitmap tree, phase and ToT) that is assembled over four stages and packed
+// MSB first into 64-bit data words. A header waits until the pipeline has
+// drained, so the padded last word of the previous event leaves first, and
+// then goes straight to the output as its own control word.
+module sgr_hit_encoder
+  import sgr_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_item_valid,
+    input  enc_item_t  i_item,
+    output logic       o_item_ready,
+    output logic       o_word_valid,
+    output link_word_t o_word,
+    input  logic       i_word_ready
+);
+
+  localparam int unsigned ADDR_CODE_W = 2 + COL_W + ROW_W;
+  localparam int unsigned ADDR_LENGTH_W = $clog2(ADDR_CODE_W + 1);
+  localparam int unsigned ADDR_STEP_W = 3;
+  localparam int unsigned ADDR_NEAR_W = 1 + ADDR_STEP_W;
+  localparam int unsigned ADDR_NEXT_W = 2 + ADDR_STEP_W + ROW_W;
+  localparam int unsigned TREE_CODE_W = 30;
+  localparam int unsigned TREE_LENGTH_W = 5;
+  localparam int unsigned NIBBLES_W = REGION_PIXELS * 4;
+  localparam int unsigned PIXEL_COUNT_W = $clog2(REGION_PIXELS + 1);
+  localparam int unsigned PHASE_CODE_W = 1 + NIBBLES_W;
+  localparam int unsigned PHASE_LENGTH_W = $clog2(PHASE_CODE_W + 1);
+  localparam int unsigned HEAD_W = ADDR_CODE_W + TREE_CODE_W;
+  localparam int unsigned HEAD_LENGTH_W = $clog2(HEAD_W + 1);
+  localparam int unsigned TAIL_W = PHASE_CODE_W + NIBBLES_W;
+  localparam int unsigned TAIL_LENGTH_W = $clog2(TAIL_W + 1);
+  localparam int unsigned RECORD_W = HEAD_W + TAIL_W;
+  localparam int unsigned CODE_W = 3 * WORD_W;
+  localparam int unsigned CODE_LENGTH_W = $clog2(CODE_W + 1);
+  localparam int unsigned OUT_DEPTH = 2;
+
+  logic advance;
+  logic front_advance;
+  logic pack_hold;
+  logic pack_busy;
+  logic pipe_empty;
+  logic take;
+  logic take_header;
+  logic take_body;
+
+  // Input
+  assign front_advance = advance && !pack_hold;
+  assign take = i_item_valid && o_item_ready;
+  assign take_header = take && (i_item.kind == ENC_HEADER);
+  assign take_body = take && (i_item.kind != ENC_HEADER);
+  assign o_item_ready = i_rst_n && front_advance && (i_item.kind != ENC_HEADER || pipe_empty);
+
+  // Relative address
+  logic [COL_W-1:0] prev_col_r;
+  logic [ROW_W-1:0] prev_row_r;
+  logic [COL_W-1:0] col_step;
+  logic [ROW_W-1:0] row_step;
+  logic [ADDR_CODE_W-1:0] addr_code;
+  logic [ADDR_LENGTH_W-1:0] addr_length;
+
+  always_comb begin
+    col_step = i_item.record.col - prev_col_r - 1'b1;
+    row_step = i_item.record.row - prev_row_r - 1'b1;
+    if (i_item.record.col == prev_col_r && i_item.record.row > prev_row_r &&
+        row_step < ROW_W'(8)) begin
+      addr_code   = {1'b0, row_step[ADDR_STEP_W-1:0], (ADDR_CODE_W - ADDR_NEAR_W)'(0)};
+      addr_length = ADDR_LENGTH_W'(ADDR_NEAR_W);
+    end else if (i_item.record.col > prev_col_r && col_step < COL_W'(8)) begin
+      addr_code = {
+        2'b10, col_step[ADDR_STEP_W-1:0], i_item.record.row, (ADDR_CODE_W - ADDR_NEXT_W)'(0)
+      };
+      addr_length = ADDR_LENGTH_W'(ADDR_NEXT_W);
+    end else begin
+      addr_code   = {2'b11, i_item.record.col, i_item.record.row};
+      addr_length = ADDR_LENGTH_W'(ADDR_CODE_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_col_r <= '0;
+      prev_row_r <= '0;
+    end else if (take_header) begin
+      prev_col_r <= '0;
+      prev_row_r <= '0;
+    end else if (take_body && i_item.kind == ENC_RECORD) begin
+      prev_col_r <= i_item.record.col;
+      prev_row_r <= i_item.record.row;
+    end
+  end
+
+  // Shared phase
+  phase_t first_phase;
+  logic   phase_shared;
+
+  always_comb begin
+    first_phase = '0;
+    for (int p = REGION_PIXELS - 1; p >= 0; p--) begin
+      if (i_item.record.data.hitmap[p]) begin
+        first_phase = i_item.record.data.phase[p];
+      end
+    end
+    phase_shared = 1'b1;
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      if (i_item.record.data.hitmap[p] && i_item.record.data.phase[p] != first_phase) begin
+        phase_shared = 1'b0;
+      end
+    end
+  end
+
+  // Stage 1
+  logic s1_valid_r;
+  logic s1_end_r;
+  logic [ADDR_CODE_W-1:0] s1_addr_code_r;
+  logic [ADDR_LENGTH_W-1:0] s1_addr_length_r;
+  logic s1_shared_r;
+  phase_t s1_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (front_advance) begin
+      s1_valid_r <= take_body;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (front_advance) begin
+      s1_end_r <= (i_item.kind == ENC_END);
+      s1_addr_code_r <= addr_code;
+      s1_addr_length_r <= addr_length;
+      s1_shared_r <= phase_shared;
+      s1_phase_r <= first_phase;
+    end
+  end
+
+  // Tree code and pixel fields, stages 1 and 2
+  logic [TREE_CODE_W-1:0] tree_code;
+  logic [TREE_LENGTH_W-1:0] tree_length;
+  logic [NIBBLES_W-1:0] phase_nibbles;
+  logic [NIBBLES_W-1:0] tot_nibbles;
+  logic [PIXEL_COUNT_W-1:0] pixel_count;
+  logic [PIXEL_COUNT_W-1:0] phase_count_unused;
+
+  sgr_encoder_tree #(
+      .CODE_W  (TREE_CODE_W),
+      .LENGTH_W(TREE_LENGTH_W)
+  ) u_tree (
+      .i_clk   (i_clk),
+      .i_enable(front_advance),
+      .i_hitmap(i_item.record.data.hitmap),
+      .o_code  (tree_code),
+      .o_length(tree_length)
+  );
+
+  sgr_encoder_compact #(
+      .NIBBLE_W(PHASE_W)
+  ) u_phase_compact (
+      .i_clk    (i_clk),
+      .i_enable (front_advance),
+      .i_hitmap (i_item.record.data.hitmap),
+      .i_nibbles(i_item.record.data.phase),
+      .o_data   (phase_nibbles),
+      .o_count  (phase_count_unused)
+  );
+
+  sgr_encoder_compact #(
+      .NIBBLE_W(TOT_W)
+  ) u_tot_compact (
+      .i_clk    (i_clk),
+      .i_enable (front_advance),
+      .i_hitmap (i_item.record.data.hitmap),
+      .i_nibbles(i_item.record.data.tot),
+      .o_data   (tot_nibbles),
+      .o_count  (pixel_count)
+  );
+
+  // Stage 2
+  logic s2_valid_r;
+  logic s2_end_r;
+  logic [ADDR_CODE_W-1:0] s2_addr_code_r;
+  logic [ADDR_LENGTH_W-1:0] s2_addr_length_r;
+  logic s2_shared_r;
+  phase_t s2_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else if (front_advance) begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (front_advance) begin
+      s2_end_r <= s1_end_r;
+      s2_addr_code_r <= s1_addr_code_r;
+      s2_addr_length_r <= s1_addr_length_r;
+      s2_shared_r <= s1_shared_r;
+      s2_phase_r <= s1_phase_r;
+    end
+  end
+
+  // Head (address and tree) and tail (phase and ToT)
+  logic [HEAD_W-1:0] head;
+  logic [HEAD_LENGTH_W-1:0] head_length;
+  logic [PHASE_CODE_W-1:0] phase_code;
+  logic [PHASE_LENGTH_W-1:0] phase_length;
+  logic [TAIL_W-1:0] tail;
+  logic [TAIL_LENGTH_W-1:0] tail_length;
+
+  always_comb begin
+    head = {s2_addr_code_r, TREE_CODE_W'(0)} | ({tree_code, ADDR_CODE_W'(0)} >> s2_addr_length_r);
+    head_length = HEAD_LENGTH_W'(s2_addr_length_r) + HEAD_LENGTH_W'(tree_length);
+
+    if (s2_shared_r) begin
+      phase_code   = {1'b0, s2_phase_r, (PHASE_CODE_W - 1 - PHASE_W)'(0)};
+      phase_length = PHASE_LENGTH_W'(1 + PHASE_W);
+    end else begin
+      phase_code   = {1'b1, phase_nibbles};
+      phase_length = PHASE_LENGTH_W'(1) + PHASE_LENGTH_W'(PHASE_W * pixel_count);
+    end
+    tail = {phase_code, NIBBLES_W'(0)} | ({tot_nibbles, PHASE_CODE_W'(0)} >> phase_length);
+    tail_length = TAIL_LENGTH_W'(phase_length) + TAIL_LENGTH_W'(TOT_W * pixel_count);
+  end
+
+  // Stage 3
+  logic s3_valid_r;
+  logic s3_end_r;
+  logic [HEAD_W-1:0] s3_head_r;
+  logic [HEAD_LENGTH_W-1:0] s3_head_length_r;
+  logic [TAIL_W-1:0] s3_tail_r;
+  logic [TAIL_LENGTH_W-1:0] s3_tail_length_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else if (front_advance) begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (front_advance) begin
+      s3_end_r <= s2_end_r;
+      s3_head_r <= head;
+      s3_head_length_r <= head_length;
+      s3_tail_r <= tail;
+      s3_tail_length_r <= tail_length;
+    end
+  end
+
+  // Whole record code, left-aligned in three words
+  logic [CODE_W-1:0] record_code;
+  logic [CODE_LENGTH_W-1:0] record_length;
+
+  always_comb begin
+    logic [RECORD_W-1:0] joined;
+    joined = {s3_head_r, TAIL_W'(0)} | ({s3_tail_r, HEAD_W'(0)} >> s3_head_length_r);
+    record_code = {joined, (CODE_W - RECORD_W)'(0)};
+    record_length = CODE_LENGTH_W'(s3_head_length_r) + CODE_LENGTH_W'(s3_tail_length_r);
+  end
+
+  // Stage 4
+  logic s4_valid_r;
+  logic s4_end_r;
+  logic [CODE_W-1:0] s4_code_r;
+  logic [CODE_LENGTH_W-1:0] s4_length_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else if (front_advance) begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (front_advance) begin
+      s4_end_r <= s3_end_r;
+      s4_code_r <= record_code;
+      s4_length_r <= record_length;
+    end
+  end
+
+  // Packing
+  logic pack_word_valid;
+  logic [WORD_W-1:0] pack_word;
+
+  sgr_encoder_pack #(
+      .CODE_W  (CODE_W),
+      .LENGTH_W(CODE_LENGTH_W)
+  ) u_pack (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_advance   (advance),
+      .i_valid     (s4_valid_r),
+      .i_end       (s4_end_r),
+      .i_code      (s4_code_r),
+      .i_length    (s4_length_r),
+      .o_hold      (pack_hold),
+      .o_busy      (pack_busy),
+      .o_word_valid(pack_word_valid),
+      .o_word      (pack_word)
+  );
+
+  assign pipe_empty = !s1_valid_r && !s2_valid_r && !s3_valid_r && !pack_busy;
+
+  // Output words
+  logic out_push;
+  link_word_t out_word;
+  logic [$clog2(OUT_DEPTH):0] out_count_unused;
+
+  assign out_push = take_header || (advance && pack_word_valid);
+
+  always_comb begin
+    if (take_header) begin
+      out_word.control = 1'b1;
+      out_word.word = i_item.header;
+    end else begin
+      out_word.control = 1'b0;
+      out_word.word = pack_word;
+    end
+  end
+
+  sgr_fifo #(
+      .WIDTH($bits(link_word_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(out_push),
+      .i_data (out_word),
+      .o_ready(advance),
+      .o_valid(o_word_valid),
+      .o_data (o_word),
+      .i_ready(i_word_ready),
+      .o_count(out_count_unused)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_item_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_item_valid && !o_item_ready |=> i_item_valid && $stable(
+      i_item
+  ));
+  a_word_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid && !i_word_ready |=> o_word_valid && $stable(
+      o_word
+  ));
+  a_header_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_header |-> pipe_empty && !pack_word_valid);
+  a_header_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_header |-> i_item.header.ctrl_type == CTRL_HEADER);
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> advance);
+  a_record_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s4_valid_r && !s4_end_r |-> s4_length_r <= CODE_LENGTH_W'(RECORD_W));
+  a_record_has_pixels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && i_item.kind == ENC_RECORD |-> i_item.record.data.hitmap != '0);
+  a_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_item_valid |-> i_item.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
+`endif
+
+endmodule
