@@ -2,6 +2,8 @@
 // model and the scoreboard
 package sgr_tb_pkg;
 
+  timeunit 1ps; timeprecision 1ps;
+
   // One hit as the front-end model drove it
   typedef struct {
     int unsigned col;
@@ -74,5 +76,37 @@ package sgr_tb_pkg;
     bit [15:0] value;
     longint unsigned cycle;
   } tb_service_t;
+
+  // ==== Link side: command symbols ====
+
+  // Command link symbol table, indexed by value
+  localparam bit [7:0] TB_SYMBOLS[32] = '{
+    8'h2B, 8'h2D, 8'h33, 8'h35, 8'h36, 8'h4B, 8'h4D, 8'h53,
+    8'h56, 8'h59, 8'h5A, 8'h65, 8'h66, 8'h69, 8'h6A, 8'h6C,
+    8'h93, 8'h95, 8'h96, 8'h99, 8'h9A, 8'hA5, 8'hA6, 8'hA9,
+    8'hAC, 8'hB2, 8'hB4, 8'hC9, 8'hCA, 8'hCC, 8'hD2, 8'hD4
+  };
+
+  function automatic bit [7:0] tb_symbol(input int unsigned value);
+    return TB_SYMBOLS[value%32];
+  endfunction
+
+  // Decoded value of a symbol byte, or -1 when it is not in the table
+  function automatic int tb_symbol_value(input bit [7:0] symbol);
+    for (int value = 0; value < 32; value++) begin
+      if (TB_SYMBOLS[value] == symbol) begin
+        return value;
+      end
+    end
+    return -1;
+  endfunction
+
+  // One output-link frame as it leaves a lane, before scrambling
+  typedef struct {
+    bit [1:0] sync;
+    bit [63:0] payload;
+  } tb_link_frame_t;
+
+  // ==== End of link side ====
 
 endpackage

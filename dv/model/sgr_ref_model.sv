@@ -1,0 +1,571 @@
+// Transaction-level reference model of Suttungr-ROC
+package sgr_model_pkg;
+  import sgr_tb_pkg::*;
+
+  localparam int unsigned PHASES = 9;
+  localparam int unsigned D_EXP = 8;
+  localparam int unsigned SLOTS = 32;
+  localparam int unsigned EVENT_QUEUE_DEPTH = 64;
+  localparam int unsigned MIN_LATENCY = 32;
+  localparam int unsigned MAX_RECORDS = 1024;
+  localparam int unsigned CLEAR_CROSSINGS = 16;
+  localparam int unsigned SYNC_FRAMES_TO_LOCK = 32;
+  localparam int unsigned BAD_FRAMES_TO_UNLOCK = 8;
+  localparam int unsigned N_COUNTERS = 13;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // Margins where only the design's pipeline decides, in crossings
+  localparam int unsigned V_MARGIN = 2;
+  localparam int unsigned STORE_MARGIN = 4;
+  localparam int unsigned CLEAR_TTC_CYCLES = 40;
+  localparam int unsigned QUIET_CYCLES = 20000;
+
+  // Whether an expected record must appear
+  typedef enum int {
+    REC_MUST,
+    REC_OVERFLOW,
+    REC_FREE
+  } rec_status_e;
+
+  typedef struct {
+    tb_record_t rec;
+    rec_status_e status;
+  } exp_record_t;
+
+  typedef struct {
+    longint trigger_crossing;
+    longint selected;
+    longint unsigned decode_cycle;
+    bit [31:0] count;
+    bit [5:0] tag;
+    bit [6:0] event_num;
+    bit internal;
+    bit may_data;
+    bit may_dropped;
+    bit may_incomplete;
+    bit may_cut;
+    bit clear_window;
+    int unsigned latency;
+    int unsigned certain_lost;
+    int unsigned possible_lost;
+    exp_record_t records[$];
+  } exp_event_t;
+
+  typedef struct {
+    bit [4:0] addr;
+    bit [15:0] lo;
+    bit [15:0] hi;
+    bit dont_care;
+    longint unsigned decode_cycle;
+    int unsigned cmd_errors;
+    int unsigned lock_losses;
+    int unsigned latency_rejects;
+  } exp_reply_t;
+
+  typedef struct {
+    longint unsigned decode_cycle;
+    longint crossing;
+  } clear_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned value;
+  } latency_change_t;
+
+  class sgr_ref_model;
+    int unsigned region_cols;
+    int unsigned region_rows;
+    int unsigned buffer_depth;
+    int unsigned n_lanes;
+    int unsigned max_latency;
+
+    // Stimulus of one reset epoch
+    longint unsigned crossing0_cycle;
+    tb_hit_t hits[$];
+    tb_frame_t frames[$];
+
+    // Expected results
+    exp_event_t events[$];
+    exp_reply_t replies[$];
+    int unsigned counter_lo[N_COUNTERS];
+    int unsigned counter_hi[N_COUNTERS];
+    bit [15:0] regs[32];
+    bit locked;
+    string errors[$];
+
+    // Working state
+    clear_t clears[$];
+    latency_change_t latencies[$];
+    bit rejected_sticky;
+    int unsigned cmd_errors;
+    int unsigned lock_losses;
+    int unsigned latency_rejects;
+
+    function new(int unsigned region_cols, int unsigned region_rows, int unsigned buffer_depth,
+                 int unsigned n_lanes, int unsigned max_latency);
+      this.region_cols = region_cols;
+      this.region_rows = region_rows;
+      this.buffer_depth = buffer_depth;
+      this.n_lanes = n_lanes;
+      this.max_latency = max_latency;
+      reset(0);
+    endfunction
+
+    function void reset(longint unsigned crossing0_cycle);
+      this.crossing0_cycle = crossing0_cycle;
+      hits.delete();
+      frames.delete();
+      events.delete();
+      replies.delete();
+      errors.delete();
+      clears.delete();
+      latencies.delete();
+      regs = '{default: 16'h0};
+      regs[0] = 16'h5347;
+      regs[1] = 16'((max_latency < 400) ? max_latency : 400);
+      regs[2] = 16'(n_lanes - 1);
+      regs[3] = 16'd64;
+      regs[4] = 16'h0010;
+      rejected_sticky = 0;
+      cmd_errors = 0;
+      lock_losses = 0;
+      latency_rejects = 0;
+      locked = 0;
+    endfunction
+
+    function longint unsigned cycle_of(longint crossing);
+      return longint'(crossing0_cycle) + crossing * PHASES;
+    endfunction
+
+    function longint crossing_of(longint unsigned cycle);
+      longint delta = longint'(cycle) - longint'(crossing0_cycle);
+      if (delta < 0) return -1 - ((-delta - 1) / PHASES);
+      return delta / PHASES;
+    endfunction
+
+    function int unsigned latency_at(longint unsigned cycle);
+      int unsigned value = (max_latency < 400) ? max_latency : 400;
+      foreach (latencies[n]) if (latencies[n].cycle <= cycle) value = latencies[n].value;
+      return value;
+    endfunction
+
+    function void add_hit(tb_hit_t hit);
+      if (hit.cycle < crossing0_cycle) return;
+      hits.push_back(hit);
+    endfunction
+
+    function void add_frame(tb_frame_t frame);
+      if (longint'(frame.crossing) < 0 || frame.decode_cycle < crossing0_cycle + 3 * PHASES) return;
+      if (longint'(frame.crossing) > 64'h0000_0000_FFFF_FFFF) return;
+      frames.push_back(frame);
+    endfunction
+
+    function bit defined_address(int unsigned addr);
+      return addr <= 8 || (addr >= 16 && addr <= 28);
+    endfunction
+
+    function bit writable_address(int unsigned addr);
+      return addr >= 1 && addr <= 7;
+    endfunction
+
+    function bit [15:0] write_mask(int unsigned addr);
+      case (addr)
+        1: return 16'h01FF;
+        2: return 16'h001F;
+        4: return 16'hF0FF;
+        6: return 16'h00FF;
+        default: return 16'hFFFF;
+      endcase
+    endfunction
+
+    // Decoder, trigger control and registers, frame by frame. rx_header_cycles
+    // holds the receive cycle of each event header seen on the lanes, in order,
+    // and bounds when a slot, queue entry or matched buffer entry can last be
+    // held.
+    function void compute(longint unsigned rx_header_cycles[$]);
+      int unsigned sync_count = 0;
+      int unsigned bad_run = 0;
+      int unsigned misaligned_run = 0;
+      bit write_open = 0;
+      int unsigned write_addr = 0;
+      int unsigned write_next = 0;
+      bit [15:0] write_data = 0;
+      longint base = 0;
+      int unsigned event_number = 0;
+      longint v_lo = 0;
+      longint v_hi = V_MARGIN;
+
+      events.delete();
+      replies.delete();
+      clears.delete();
+      latencies.delete();
+      locked = 0;
+      cmd_errors = 0;
+      lock_losses = 0;
+      latency_rejects = 0;
+      rejected_sticky = 0;
+
+      foreach (frames[n]) begin
+        tb_frame_t frame = frames[n];
+        int first = tb_symbol_value(frame.first);
+        int second = tb_symbol_value(frame.second);
+        bit bad = first < 0 || second < 0 || first >= 28 || (first == 16 && second != 31);
+        bit is_sync = !bad && first == 16;
+        longint c0 = longint'(frame.crossing);
+        longint unsigned decode = frame.decode_cycle;
+
+        // lock search
+        if (!locked) begin
+          if (bad) sync_count = 0;
+          else if (is_sync) sync_count++;
+          if (sync_count == SYNC_FRAMES_TO_LOCK) begin
+            locked = 1;
+            bad_run = 0;
+            misaligned_run = 0;
+          end
+          continue;
+        end
+
+        // lock loss
+        if (bad) bad_run++;
+        else bad_run = 0;
+        if (first == 31) misaligned_run++;
+        if (is_sync) misaligned_run = 0;
+        if (bad) begin
+          cmd_errors++;
+          if (write_open) begin
+            write_open = 0;
+            cmd_errors++;
+          end
+          if (bad_run == BAD_FRAMES_TO_UNLOCK || misaligned_run == BAD_FRAMES_TO_UNLOCK) begin
+            locked = 0;
+            sync_count = 0;
+            lock_losses++;
+          end
+          continue;
+        end
+
+        // an open write survives only triggers, syncs and no-ops
+        if (write_open && !(first <= 16) && !(first >= 24 && first <= 27)) begin
+          write_open = 0;
+          cmd_errors++;
+        end
+
+        if (first >= 1 && first <= 15) begin
+          bit bcr_flag = second[4];
+          if (bcr_flag) base = c0;
+          for (int position = 0; position < 4; position++) begin
+            if (first[position]) begin
+              exp_event_t ev;
+              int unsigned latency = latency_at(decode);
+              ev.trigger_crossing = c0 + position;
+              ev.selected = ev.trigger_crossing - latency;
+              ev.decode_cycle = decode;
+              ev.latency = latency;
+              ev.count = 32'(ev.selected - base);
+              ev.tag = {second[3:0], 2'(position)};
+              ev.event_num = 7'(event_number);
+              ev.internal = 0;
+              ev.may_cut = 0;
+              ev.clear_window = 0;
+              ev.may_dropped = 0;
+              ev.may_incomplete = 0;
+              ev.may_data = 1;
+              ev.certain_lost = 0;
+              ev.possible_lost = 0;
+              event_number++;
+
+              // oldest valid crossing
+              foreach (clears[k]) begin
+                longint unsigned clear_end = cycle_of(clears[k].crossing + CLEAR_CROSSINGS + V_MARGIN);
+                if (decode >= clears[k].decode_cycle && decode <= clear_end) begin
+                  ev.may_data = 0;
+                end
+              end
+              if (ev.selected < v_lo) begin
+                ev.may_incomplete = 1;
+                ev.may_data = 0;
+              end else if (ev.selected < v_hi) begin
+                ev.may_incomplete = 1;
+              end
+              if (!ev.may_data) ev.may_incomplete = 1;
+              events.push_back(ev);
+            end
+          end
+        end else if (first == 0 || first == 16) begin
+        end else if (first == 17) begin
+          base = c0;
+        end else if (first == 18) begin
+          event_number = 0;
+        end else if (first == 19) begin
+          clear_t clear;
+          clear.decode_cycle = decode;
+          clear.crossing = crossing_of(decode);
+          clears.push_back(clear);
+          v_lo = clear.crossing + CLEAR_CROSSINGS - 1;
+          v_hi = clear.crossing + CLEAR_CROSSINGS + V_MARGIN + 1;
+        end else if (first == 20) begin
+          write_open = 1;
+          write_addr = second;
+          write_next = 0;
+          write_data = 0;
+        end else if (first == 21) begin
+          exp_reply_t reply;
+          if (!defined_address(second)) cmd_errors++;
+          else begin
+            reply.addr = 5'(second);
+            reply.decode_cycle = decode;
+            reply.dont_care = 0;
+            reply.lo = regs[second];
+            reply.hi = regs[second];
+            if (second == 8) begin
+              reply.lo = {14'd0, rejected_sticky, 1'b1};
+              reply.hi = reply.lo;
+            end else if (second == 7) begin
+              reply.dont_care = 1;
+            end
+            reply.cmd_errors = cmd_errors;
+            reply.lock_losses = lock_losses;
+            reply.latency_rejects = latency_rejects;
+            replies.push_back(reply);
+          end
+        end else if (first == 22 || first == 23) begin
+          if (first == 23 && second[0]) begin
+            cmd_errors = 0;
+            lock_losses = 0;
+            latency_rejects = 0;
+            errors.push_back("global pulse counter clear is not modelled for event counters");
+          end
+          if (first == 23 && second[1]) rejected_sticky = 0;
+          if (first == 22) errors.push_back("injection is not modelled");
+        end else if (first >= 24 && first <= 27) begin
+          if (!write_open || second[4]) begin
+            cmd_errors++;
+            write_open = 0;
+          end else if (first - 24 != write_next) begin
+            // the cut write and the stray continuation are both errors
+            write_open = 0;
+            cmd_errors += 2;
+          end else begin
+            write_data = {write_data[11:0], 4'(second)};
+            write_next++;
+            if (write_next == 4) begin
+              write_open = 0;
+              if (!writable_address(write_addr)) cmd_errors++;
+              else if (write_addr == 1) begin
+                int unsigned value = write_data[8:0];
+                if (write_data[15:9] != 0 || value < MIN_LATENCY || value > max_latency || in_flight(decode, rx_header_cycles)) begin
+                  latency_rejects++;
+                  rejected_sticky = 1;
+                end else begin
+                  latency_change_t change;
+                  longint v = crossing_of(decode) - longint'(latency_at(decode)) + 1;
+                  change.cycle = decode;
+                  change.value = value;
+                  latencies.push_back(change);
+                  regs[1] = 16'(value);
+                  if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
+                  if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
+                end
+              end else if (write_addr != 7) begin
+                regs[write_addr] = write_data & write_mask(write_addr);
+              end
+            end
+          end
+        end
+      end
+
+      settle_outcomes(rx_header_cycles);
+      fill_records(rx_header_cycles);
+      foreach (replies[n]) begin
+        if (replies[n].addr < 16) continue;
+        counters_at(replies[n].decode_cycle, replies[n].cmd_errors, replies[n].lock_losses,
+                    replies[n].latency_rejects);
+        replies[n].lo = 16'(counter_lo[replies[n].addr-16]);
+        replies[n].hi = 16'(counter_hi[replies[n].addr-16]);
+      end
+      counters_at(NEVER, cmd_errors, lock_losses, latency_rejects);
+    endfunction
+
+    // A latency write is modelled only well after the last trigger
+    function bit in_flight(longint unsigned decode, longint unsigned rx_header_cycles[$]);
+      foreach (events[k]) begin
+        if (events[k].decode_cycle + QUIET_CYCLES > decode) begin
+          errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, k));
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Slot table, event queue and clear: which outcomes each event may have
+    function void settle_outcomes(longint unsigned rx_header_cycles[$]);
+      foreach (events[k]) begin
+        int unsigned slots_upper = 0;
+        int unsigned queue_upper = 0;
+        for (int j = 0; j < k; j++) begin
+          longint unsigned done = (j + 1 < rx_header_cycles.size()) ? rx_header_cycles[j+1] : NEVER;
+          longint unsigned header = (j < rx_header_cycles.size()) ? rx_header_cycles[j] : NEVER;
+          if (events[j].may_data && done >= events[k].decode_cycle) slots_upper++;
+          if (header >= events[k].decode_cycle) queue_upper++;
+        end
+        if (events[k].may_data && slots_upper >= SLOTS) events[k].may_dropped = 1;
+        if (queue_upper >= EVENT_QUEUE_DEPTH)
+          errors.push_back($sformatf("event %0d: event queue may be full, lost triggers are not modelled", k));
+
+        // clears after the trigger
+        foreach (clears[c]) begin
+          longint unsigned done = (k + 1 < rx_header_cycles.size()) ? rx_header_cycles[k+1] : NEVER;
+          if (events[k].decode_cycle < clears[c].decode_cycle && done >= clears[c].decode_cycle) begin
+            events[k].may_cut = 1;
+            events[k].may_dropped = 1;
+            if (events[k].decode_cycle + CLEAR_TTC_CYCLES >= clears[c].decode_cycle) events[k].may_incomplete = 1;
+          end
+        end
+      end
+    endfunction
+
+    function bit cleared_between(longint older, longint newer);
+      foreach (clears[c]) begin
+        if (clears[c].crossing + CLEAR_CROSSINGS + V_MARGIN + 1 >= older && clears[c].crossing - 1 <= newer) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit in_clear_window(longint crossing);
+      foreach (clears[c]) begin
+        if (crossing >= clears[c].crossing - longint'(latency_at(clears[c].decode_cycle)) - D_EXP - 2 &&
+            crossing <= clears[c].crossing + CLEAR_CROSSINGS + V_MARGIN + 1)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Region buffers: each record is surely stored, surely lost or either
+    function void fill_records(longint unsigned rx_header_cycles[$]);
+      tb_record_t records[longint][int];
+      rec_status_e status[longint][int];
+      longint region_crossings[int][$];
+      int data_events_of[longint][$];
+      longint crossings[$];
+
+      // records from hits
+      foreach (hits[h]) begin
+        int region = int'(hits[h].col * region_rows + hits[h].row);
+        longint crossing = longint'(hits[h].crossing);
+        if (!records.exists(crossing) || !records[crossing].exists(region)) begin
+          tb_record_t rec;
+          rec.col = hits[h].col;
+          rec.row = hits[h].row;
+          rec.hitmap = 0;
+          rec.phase = 0;
+          rec.tot = 0;
+          records[crossing][region] = rec;
+          region_crossings[region].push_back(crossing);
+        end
+        records[crossing][region].hitmap[hits[h].pixel] = 1'b1;
+        records[crossing][region].phase[hits[h].pixel] = 4'(hits[h].phase);
+        records[crossing][region].tot[hits[h].pixel] = 4'(hits[h].tot);
+      end
+
+      foreach (events[k]) if (events[k].may_data) data_events_of[events[k].selected].push_back(k);
+
+      foreach (region_crossings[region]) begin
+        longint list[$] = region_crossings[region];
+        for (int i = 0; i < list.size(); i++) begin
+          longint c = list[i];
+          int unsigned latency = latency_at(cycle_of(c));
+          int unsigned upper = 0;
+          int unsigned lower = 0;
+          for (int j = 0; j < i; j++) begin
+            longint cj = list[j];
+            bit expiry_upper = (c - cj) <= latency + D_EXP + 1;
+            bit expiry_lower = (c - cj) <= latency + D_EXP - 1;
+            bit matched_upper = 0;
+            bit unmatched_lower = 1;
+            if (data_events_of.exists(cj)) begin
+              foreach (data_events_of[cj][m]) begin
+                int k = data_events_of[cj][m];
+                longint unsigned freed = (k + 1 < rx_header_cycles.size()) ? rx_header_cycles[k+1] : NEVER;
+                if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN) && freed >= cycle_of(c)) matched_upper = 1;
+                if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN)) unmatched_lower = 0;
+              end
+            end
+            if (expiry_upper || matched_upper) upper++;
+            if (status[cj][region] == REC_MUST && expiry_lower && unmatched_lower && !cleared_between(cj, c)) lower++;
+          end
+          status[c][region] = (upper < buffer_depth) ? REC_MUST : REC_OVERFLOW;
+          if (lower >= buffer_depth) records[c][region].hitmap = 0;
+        end
+      end
+
+      // lost records: hitmap cleared above marks a surely lost record
+      foreach (events[k]) begin
+        longint s = events[k].selected;
+        events[k].records.delete();
+        events[k].clear_window = in_clear_window(s);
+        if (!records.exists(s)) continue;
+        foreach (records[s][region]) begin
+          exp_record_t item;
+          if (records[s][region].hitmap == 0) begin
+            events[k].certain_lost++;
+            continue;
+          end
+          item.rec = records[s][region];
+          item.status = status[s][region];
+          if (item.status == REC_OVERFLOW) events[k].possible_lost++;
+          if (events[k].clear_window) item.status = REC_FREE;
+          events[k].records.push_back(item);
+        end
+      end
+
+      // lost-record counter bounds
+      lost_record_list.delete();
+      foreach (records[c]) begin
+        foreach (records[c][region]) begin
+          if (records[c][region].hitmap == 0) lost_record_list.push_back({c, 2'd2});
+          else if (status[c][region] == REC_OVERFLOW) lost_record_list.push_back({c, 2'd1});
+        end
+      end
+    endfunction
+
+    bit [65:0] lost_record_list[$];
+
+    // Counter bounds for everything decoded before the given cycle
+    function void counters_at(longint unsigned cycle, int unsigned cmd_errors, int unsigned lock_losses,
+                              int unsigned latency_rejects);
+      counter_lo = '{default: 0};
+      counter_hi = '{default: 0};
+      foreach (events[k]) begin
+        if (events[k].decode_cycle >= cycle) continue;
+        counter_lo[0]++;
+        counter_hi[0]++;
+        if (events[k].may_dropped) counter_hi[1]++;
+        if (!events[k].may_data && !events[k].may_dropped) counter_lo[3]++;
+        if (events[k].may_incomplete) counter_hi[3]++;
+        if (events[k].records.size() > MAX_RECORDS) begin
+          counter_lo[5]++;
+          counter_hi[5]++;
+        end
+      end
+      foreach (lost_record_list[n]) begin
+        longint c = longint'(lost_record_list[n][65:2]);
+        if (cycle_of(c + 1) + 20 >= cycle) continue;
+        if (lost_record_list[n][1:0] == 2) counter_lo[4]++;
+        counter_hi[4]++;
+      end
+      counter_lo[6] = cmd_errors;
+      counter_hi[6] = cmd_errors;
+      counter_lo[7] = lock_losses;
+      counter_hi[7] = lock_losses;
+      counter_lo[10] = latency_rejects;
+      counter_hi[10] = latency_rejects;
+      for (int n = 0; n < N_COUNTERS; n++) begin
+        if (counter_lo[n] > 32'hFFFF) counter_lo[n] = 32'hFFFF;
+        if (counter_hi[n] > 32'hFFFF) counter_hi[n] = 32'hFFFF;
+      end
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,748 @@
+// Output link receiver: block lock, descrambling, deskew and event decoding
+
+// Results are read by the testbench through hierarchical references, and lane
+// numbers are plain ints that index arrays sized by N_LANES.
+/* verilator lint_off UNUSEDSIGNAL */
+module sgr_lane_rx
+  import sgr_tb_pkg::*;
+#(
+  parameter int unsigned N_LANES = 1
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic [N_LANES*8-1:0] i_lane_data,
+  input  longint unsigned      i_cycle
+);
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  localparam int unsigned FRAME_BITS = 66;
+  localparam longint unsigned FRAME_BITS_L = 66;
+  localparam int unsigned PAYLOAD_BITS = 64;
+  localparam int unsigned LOCK_BLOCKS = 32;
+  localparam int unsigned BAD_HEADERS_TO_UNLOCK = 4;
+  localparam int unsigned RING_BITS = 16384;
+  localparam int unsigned MAX_SKEW_BITS = 8192;
+  localparam int unsigned ALIGN_INTERVAL = 256;
+  localparam int unsigned MAX_DESKEW_FRAMES = 128;
+  localparam int unsigned MAX_RECORDS = 1024;
+  localparam int unsigned PRBS_LOCK_BITS = 128;
+  localparam int unsigned PRBS_MAX_ZERO_RUN = 62;
+  localparam bit [1:0] SYNC_DATA = 2'b01;
+  localparam bit [1:0] SYNC_CTRL = 2'b10;
+  localparam bit [1:0] TYPE_IDLE = 2'b00;
+  localparam bit [1:0] TYPE_HEADER = 2'b01;
+  localparam bit [1:0] TYPE_SERVICE = 2'b10;
+  localparam bit [1:0] TYPE_ALIGN = 2'b11;
+
+  typedef struct {
+    bit [1:0] sync;
+    bit [63:0] payload;
+    longint unsigned cycle;
+  } lane_frame_t;
+
+  typedef enum int {
+    DECODE_OK,
+    DECODE_MORE,
+    DECODE_ERROR
+  } decode_e;
+
+  // Results
+  tb_event_t events[$];
+  tb_service_t services[$];
+  int unsigned errors = 0;
+  int unsigned prbs_errors = 0;
+  longint unsigned prbs_bits_checked = 0;
+  int unsigned idle_frames = 0;
+  int unsigned align_frames = 0;
+  int unsigned header_frames = 0;
+  int unsigned data_frames = 0;
+  int unsigned service_frames = 0;
+  int unsigned cut_short_events = 0;
+  bit aligned = 1'b0;
+  bit block_locked[N_LANES];
+  bit prbs_locked[N_LANES];
+  string last_error = "";
+
+  // Settings
+  int unsigned active_lanes = N_LANES;
+  int unsigned skew_bits[N_LANES];
+  bit prbs_mode = 1'b0;
+  int unsigned region_cols = 128;
+  int unsigned region_rows = 128;
+  bit verbose = 1'b0;
+
+  // Per-lane bit streams
+  bit ring[N_LANES][RING_BITS];
+  longint unsigned write_ptr[N_LANES];
+  longint unsigned read_ptr[N_LANES];
+  int unsigned drop_bits[N_LANES];
+  int unsigned bad_headers[N_LANES];
+  bit [57:0] descrambler[N_LANES];
+  bit warm_up[N_LANES];
+  lane_frame_t lane_fifo[N_LANES][$];
+
+  // PRBS checkers
+  bit [30:0] prbs_history[N_LANES];
+  int unsigned prbs_good_run[N_LANES];
+  int unsigned prbs_zero_run[N_LANES];
+  int unsigned prbs_seen[N_LANES];
+
+  // Deskew
+  bit period_known = 1'b0;
+  int unsigned rounds_since_align = 0;
+  bit check_inactive = 1'b0;
+
+  // Event under decode
+  tb_event_t open_event;
+  bit event_open = 1'b0;
+  bit event_bad = 1'b0;
+  bit stream[$];
+  int unsigned decode_pos = 0;
+  int unsigned prev_col = 0;
+  int unsigned prev_row = 0;
+
+  initial begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      skew_bits[lane] = 0;
+    end
+    restart_all();
+  end
+
+  // Error reporting
+  function automatic void rx_error(input string message);
+    errors++;
+    last_error = message;
+    if (verbose) begin
+      $display("lane_rx: cycle %0d: %s", i_cycle, message);
+    end
+  endfunction
+
+  // Lane restart, with the lane's skew in front of the stream
+  function automatic void restart_lane(input int unsigned lane);
+    for (int i = 0; i < RING_BITS; i++) begin
+      ring[lane][i] = 1'b0;
+    end
+    read_ptr[lane] = 0;
+    write_ptr[lane] = longint'(skew_bits[lane]);
+    drop_bits[lane] = 0;
+    block_locked[lane] = 1'b0;
+    bad_headers[lane] = 0;
+    descrambler[lane] = '1;
+    warm_up[lane] = 1'b0;
+    lane_fifo[lane].delete();
+    prbs_history[lane] = '0;
+    prbs_good_run[lane] = 0;
+    prbs_zero_run[lane] = 0;
+    prbs_seen[lane] = 0;
+    prbs_locked[lane] = 1'b0;
+  endfunction
+
+  function automatic void restart_deskew();
+    aligned = 1'b0;
+    period_known = 1'b0;
+    rounds_since_align = 0;
+    check_inactive = 1'b0;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      lane_fifo[lane].delete();
+    end
+  endfunction
+
+  function automatic void restart_all();
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      restart_lane(lane);
+    end
+    restart_deskew();
+  endfunction
+
+  // Settings tasks
+  task automatic set_active_lanes(input int unsigned lanes);
+    if (lanes < 1 || lanes > N_LANES) begin
+      $error("lane_rx: %0d active lanes requested, N_LANES is %0d", lanes, N_LANES);
+    end
+    active_lanes = (lanes < 1) ? 1 : (lanes > N_LANES) ? N_LANES : lanes;
+    restart_deskew();
+  endtask
+
+  // Changing the skew of a running lane drops its lock, so set it before traffic
+  task automatic set_skew(input int unsigned lane, input int unsigned bits);
+    if (lane >= N_LANES || bits > MAX_SKEW_BITS) begin
+      $error("lane_rx: skew of %0d bits on lane %0d is out of range", bits, lane);
+      return;
+    end
+    if (bits > skew_bits[lane]) begin
+      for (int unsigned i = skew_bits[lane]; i < bits; i++) begin
+        ring[lane][ring_index(write_ptr[lane])] = 1'b0;
+        write_ptr[lane]++;
+      end
+    end else begin
+      drop_bits[lane] += skew_bits[lane] - bits;
+    end
+    skew_bits[lane] = bits;
+    block_locked[lane] = 1'b0;
+    bad_headers[lane] = 0;
+    restart_deskew();
+  endtask
+
+  task automatic set_prbs(input bit on);
+    prbs_mode = on;
+    restart_all();
+  endtask
+
+  task automatic wait_aligned();
+    while (!aligned) begin
+      @(posedge i_clk);
+    end
+  endtask
+
+  // Push out an event that is still open, with the records it got
+  function automatic void flush_open_event();
+    if (event_open) begin
+      close_event();
+    end
+  endfunction
+
+  // Bit access
+  function automatic int unsigned ring_index(input longint unsigned index);
+    return int'(index % longint'(RING_BITS));
+  endfunction
+
+  function automatic bit lane_bit(input int unsigned lane, input longint unsigned index);
+    return ring[lane][ring_index(index)];
+  endfunction
+
+  function automatic bit [1:0] header_at(input int unsigned lane, input longint unsigned index);
+    return {lane_bit(lane, index), lane_bit(lane, index + 1)};
+  endfunction
+
+  function automatic bit header_valid(input bit [1:0] header);
+    return header == SYNC_DATA || header == SYNC_CTRL;
+  endfunction
+
+  // Input
+  function automatic void push_byte(input int unsigned lane, input bit [7:0] data);
+    for (int i = 7; i >= 0; i--) begin
+      if (drop_bits[lane] != 0) begin
+        drop_bits[lane]--;
+      end else begin
+        ring[lane][ring_index(write_ptr[lane])] = data[i];
+        write_ptr[lane]++;
+      end
+    end
+    if (write_ptr[lane] - read_ptr[lane] > longint'(RING_BITS)) begin
+      rx_error($sformatf("lane %0d bit buffer overflow", lane));
+      restart_lane(lane);
+      restart_deskew();
+    end
+  endfunction
+
+  // PRBS-31 check, every bit against the 31 before it
+  function automatic void check_prbs(input int unsigned lane, input bit [7:0] data);
+    bit b;
+    bit predicted;
+    for (int i = 7; i >= 0; i--) begin
+      b = data[i];
+      predicted = prbs_history[lane][30] ^ prbs_history[lane][27];
+      if (prbs_seen[lane] >= 31) begin
+        if (predicted != b) begin
+          if (prbs_locked[lane]) begin
+            prbs_errors++;
+          end
+          prbs_good_run[lane] = 0;
+        end else begin
+          prbs_good_run[lane]++;
+        end
+        if (prbs_locked[lane]) begin
+          prbs_bits_checked++;
+        end
+      end else begin
+        prbs_seen[lane]++;
+      end
+      prbs_zero_run[lane] = b ? 0 : prbs_zero_run[lane] + 1;
+      if (prbs_locked[lane] && prbs_zero_run[lane] == PRBS_MAX_ZERO_RUN) begin
+        prbs_errors++;
+      end
+      prbs_history[lane] = {prbs_history[lane][29:0], b};
+      if (!prbs_locked[lane] && prbs_good_run[lane] >= PRBS_LOCK_BITS && prbs_history[lane] != 0) begin
+        prbs_locked[lane] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Block lock looks LOCK_BLOCKS headers ahead before it commits, so the
+  // first frame after reset is kept. When zeros came before that frame, as in
+  // reset, the descrambler starts from all ones like the transmitter's
+  // scrambler. Otherwise the transmitter state is unknown, so the first frame
+  // only fills the descrambler and is not decoded.
+  function automatic void extract_frames(input int unsigned lane, input longint unsigned cycle);
+    bit ok;
+    bit [1:0] header;
+    bit [63:0] payload;
+    bit scrambled;
+    lane_frame_t frame;
+
+    forever begin
+      if (!block_locked[lane]) begin
+        if (write_ptr[lane] - read_ptr[lane] < longint'(FRAME_BITS * LOCK_BLOCKS)) begin
+          return;
+        end
+        ok = 1'b1;
+        for (int block = 0; block < LOCK_BLOCKS; block++) begin
+          if (!header_valid(header_at(lane, read_ptr[lane] + longint'(block * FRAME_BITS)))) begin
+            ok = 1'b0;
+            break;
+          end
+        end
+        if (!ok) begin
+          read_ptr[lane]++;
+          continue;
+        end
+        block_locked[lane] = 1'b1;
+        bad_headers[lane] = 0;
+        descrambler[lane] = '1;
+        warm_up[lane] = 1'b0;
+        for (int i = 1; i <= FRAME_BITS; i++) begin
+          if (read_ptr[lane] >= longint'(i) && lane_bit(lane, read_ptr[lane] - longint'(i))) begin
+            warm_up[lane] = 1'b1;
+          end
+        end
+      end
+
+      if (write_ptr[lane] - read_ptr[lane] < FRAME_BITS_L) begin
+        return;
+      end
+      header = header_at(lane, read_ptr[lane]);
+      for (int i = 0; i < PAYLOAD_BITS; i++) begin
+        scrambled = lane_bit(lane, read_ptr[lane] + 2 + longint'(i));
+        payload[63-i] = scrambled ^ descrambler[lane][38] ^ descrambler[lane][57];
+        descrambler[lane] = {descrambler[lane][56:0], scrambled};
+      end
+      read_ptr[lane] += FRAME_BITS_L;
+      if (warm_up[lane]) begin
+        warm_up[lane] = 1'b0;
+        continue;
+      end
+
+      frame.sync = header;
+      frame.payload = payload;
+      frame.cycle = cycle;
+      if (!header_valid(header)) begin
+        rx_error($sformatf("lane %0d invalid sync header %b", lane, header));
+        bad_headers[lane]++;
+        if (bad_headers[lane] >= BAD_HEADERS_TO_UNLOCK) begin
+          block_locked[lane] = 1'b0;
+          restart_deskew();
+          continue;
+        end
+        // the frame keeps its slot so the lanes stay in step
+        if (lane < active_lanes) begin
+          lane_fifo[lane].push_back(frame);
+        end
+        continue;
+      end
+      bad_headers[lane] = 0;
+      lane_frame(lane, frame);
+    end
+  endfunction
+
+  // Control frame reserved bits
+  function automatic bit control_well_formed(input lane_frame_t frame);
+    case (frame.payload[63:62])
+      TYPE_IDLE, TYPE_ALIGN: return frame.payload[61:0] == 0;
+      TYPE_SERVICE: return frame.payload[60:25] == 0 && frame.payload[19:16] == 0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit is_align(input lane_frame_t frame);
+    return frame.sync == SYNC_CTRL && frame.payload[63:62] == TYPE_ALIGN;
+  endfunction
+
+  function automatic bit is_idle(input lane_frame_t frame);
+    return frame.sync == SYNC_CTRL && frame.payload[63:62] == TYPE_IDLE;
+  endfunction
+
+  function automatic void lane_frame(input int unsigned lane, input lane_frame_t frame);
+    if (frame.sync == SYNC_CTRL && !control_well_formed(frame)) begin
+      rx_error($sformatf("lane %0d control frame with reserved bits set: %016h", lane, frame.payload));
+    end
+    if (lane >= active_lanes) begin
+      if (check_inactive && !is_idle(frame)) begin
+        rx_error($sformatf("inactive lane %0d sent a frame other than idle: %b %016h", lane, frame.sync,
+                           frame.payload));
+      end
+      return;
+    end
+    lane_fifo[lane].push_back(frame);
+  endfunction
+
+  // Lanes are lined up on a round of alignment frames; single-lane links need none
+  function automatic void deskew();
+    bit all_ready;
+    int unsigned align_count;
+    int unsigned invalid_count;
+    lane_frame_t round[N_LANES];
+
+    if (!aligned) begin
+      if (active_lanes == 1) begin
+        if (lane_fifo[0].size() == 0) begin
+          return;
+        end
+        aligned = 1'b1;
+      end else begin
+        all_ready = 1'b1;
+        for (int lane = 0; lane < active_lanes; lane++) begin
+          while (lane_fifo[lane].size() != 0 && !is_align(lane_fifo[lane][0])) begin
+            if (!is_idle(lane_fifo[lane][0]) && header_valid(lane_fifo[lane][0].sync)) begin
+              rx_error($sformatf("lane %0d frame lost before lane alignment: %b %016h", lane,
+                                 lane_fifo[lane][0].sync, lane_fifo[lane][0].payload));
+            end
+            void'(lane_fifo[lane].pop_front());
+          end
+          if (lane_fifo[lane].size() == 0) begin
+            all_ready = 1'b0;
+          end else if (lane_fifo[lane].size() > MAX_DESKEW_FRAMES) begin
+            rx_error($sformatf("lane %0d waits too long for the other lanes' alignment frames", lane));
+            void'(lane_fifo[lane].pop_front());
+          end
+        end
+        if (!all_ready) begin
+          return;
+        end
+        aligned = 1'b1;
+      end
+    end
+
+    forever begin
+      for (int lane = 0; lane < active_lanes; lane++) begin
+        if (lane_fifo[lane].size() == 0) begin
+          return;
+        end
+      end
+      align_count = 0;
+      invalid_count = 0;
+      for (int lane = 0; lane < active_lanes; lane++) begin
+        round[lane] = lane_fifo[lane].pop_front();
+        if (is_align(round[lane])) begin
+          align_count++;
+        end else if (!header_valid(round[lane].sync)) begin
+          invalid_count++;
+        end
+      end
+
+      if (align_count != 0 && align_count + invalid_count == active_lanes) begin
+        if (period_known && rounds_since_align != ALIGN_INTERVAL) begin
+          rx_error($sformatf("alignment frames %0d frame slots apart", rounds_since_align));
+        end
+        period_known = 1'b1;
+        rounds_since_align = 0;
+        check_inactive = 1'b1;
+      end else if (align_count != 0) begin
+        rx_error($sformatf("alignment frame on %0d of %0d lanes in one slot", align_count, active_lanes));
+        restart_deskew();
+        return;
+      end else if (period_known && rounds_since_align == ALIGN_INTERVAL) begin
+        rx_error("alignment frame missing");
+        period_known = 1'b0;
+      end
+      rounds_since_align++;
+
+      for (int lane = 0; lane < active_lanes; lane++) begin
+        logical_frame(round[lane]);
+      end
+    end
+  endfunction
+
+  // Logical stream
+  function automatic void logical_frame(input lane_frame_t frame);
+    tb_service_t service;
+    if (!header_valid(frame.sync)) begin
+      return;
+    end
+    if (frame.sync == SYNC_DATA) begin
+      data_frames++;
+      event_data(frame.payload);
+      return;
+    end
+    case (frame.payload[63:62])
+      TYPE_IDLE: idle_frames++;
+      TYPE_ALIGN: align_frames++;
+      TYPE_HEADER: begin
+        header_frames++;
+        event_header(frame.payload, frame.cycle);
+      end
+      default: begin
+        service_frames++;
+        service.is_reply = frame.payload[61];
+        service.addr = frame.payload[24:20];
+        service.value = frame.payload[15:0];
+        service.cycle = frame.cycle;
+        services.push_back(service);
+      end
+    endcase
+  endfunction
+
+  function automatic void close_event();
+    if (open_event.records.size() < open_event.record_count) begin
+      cut_short_events++;
+    end
+    events.push_back(open_event);
+    event_open = 1'b0;
+    stream.delete();
+  endfunction
+
+  function automatic void event_header(input bit [63:0] word, input longint unsigned cycle);
+    if (event_open) begin
+      close_event();
+    end
+    open_event.count = word[61:30];
+    open_event.tag = word[29:24];
+    open_event.event_num = word[23:17];
+    open_event.dropped = word[16];
+    open_event.overflow = word[15];
+    open_event.truncated = word[14];
+    open_event.internal = word[13];
+    open_event.lost = word[12];
+    open_event.incomplete = word[11];
+    open_event.record_count = int'(word[10:0]);
+    open_event.records.delete();
+    open_event.header_cycle = cycle;
+    if (open_event.record_count > MAX_RECORDS) begin
+      rx_error($sformatf("header with record count %0d", open_event.record_count));
+    end
+    event_open = 1'b1;
+    event_bad = 1'b0;
+    stream.delete();
+    prev_col = 0;
+    prev_row = 0;
+    if (open_event.record_count == 0) begin
+      close_event();
+    end
+  endfunction
+
+  function automatic void event_data(input bit [63:0] word);
+    tb_record_t record;
+    decode_e status;
+
+    if (!event_open) begin
+      rx_error($sformatf("data word outside an event: %016h", word));
+      return;
+    end
+    if (event_bad) begin
+      return;
+    end
+    for (int i = 63; i >= 0; i--) begin
+      stream.push_back(word[i]);
+    end
+
+    while (open_event.records.size() < open_event.record_count) begin
+      status = decode_record(record);
+      if (status == DECODE_MORE) begin
+        return;
+      end
+      if (status == DECODE_ERROR) begin
+        event_bad = 1'b1;
+        return;
+      end
+      open_event.records.push_back(record);
+      prev_col = record.col;
+      prev_row = record.row;
+      repeat (decode_pos) void'(stream.pop_front());
+    end
+
+    foreach (stream[i]) begin
+      if (stream[i]) begin
+        rx_error("non-zero fill after the last record of an event");
+        break;
+      end
+    end
+    close_event();
+  endfunction
+
+  // Record code reader; fetch() fails when the stream has run out
+  function automatic bit fetch(input int unsigned width, output int unsigned value);
+    value = 0;
+    if (decode_pos + width > stream.size()) begin
+      return 1'b0;
+    end
+    for (int unsigned i = 0; i < width; i++) begin
+      value = (value << 1) | int'(stream[decode_pos]);
+      decode_pos++;
+    end
+    return 1'b1;
+  endfunction
+
+  // Node code: 11 both halves, 10 first only, 0 second only
+  function automatic bit fetch_node(output bit [1:0] halves);
+    int unsigned b;
+    halves = 2'b00;
+    if (!fetch(1, b)) begin
+      return 1'b0;
+    end
+    if (b == 0) begin
+      halves = 2'b10;
+      return 1'b1;
+    end
+    if (!fetch(1, b)) begin
+      return 1'b0;
+    end
+    halves = (b != 0) ? 2'b11 : 2'b01;
+    return 1'b1;
+  endfunction
+
+  // halves[0] is the first half, halves[1] the second
+  function automatic decode_e decode_record(output tb_record_t record);
+    int unsigned b;
+    int unsigned k;
+    int unsigned col;
+    int unsigned row;
+    int unsigned form;
+    int unsigned value;
+    int unsigned shared;
+    bit [1:0] root;
+    bit [1:0] pairs;
+    bit [1:0] rows;
+    bit [1:0] pixels;
+    bit fits_same_column;
+    bit fits_next_column;
+    int unsigned fired;
+
+    decode_pos = 0;
+    record.col = 0;
+    record.row = 0;
+    record.hitmap = '0;
+    record.phase = '0;
+    record.tot = '0;
+
+    // Address
+    if (!fetch(1, b)) return DECODE_MORE;
+    if (b == 0) begin
+      form = 0;
+      if (!fetch(3, k)) return DECODE_MORE;
+      col = prev_col;
+      row = prev_row + 1 + k;
+    end else begin
+      if (!fetch(1, b)) return DECODE_MORE;
+      if (b == 0) begin
+        form = 1;
+        if (!fetch(3, k)) return DECODE_MORE;
+        if (!fetch(7, row)) return DECODE_MORE;
+        col = prev_col + 1 + k;
+      end else begin
+        form = 2;
+        if (!fetch(7, col)) return DECODE_MORE;
+        if (!fetch(7, row)) return DECODE_MORE;
+      end
+    end
+    fits_same_column = col == prev_col && row >= prev_row + 1 && row <= prev_row + 8;
+    fits_next_column = col >= prev_col + 1 && col <= prev_col + 8;
+    if ((form == 1 && fits_same_column) || (form == 2 && (fits_same_column || fits_next_column))) begin
+      rx_error($sformatf("record at column %0d row %0d after %0d/%0d uses address form %0d, a shorter one fits",
+                         col, row, prev_col, prev_row, form));
+      return DECODE_ERROR;
+    end
+    if (col >= region_cols || row >= region_rows) begin
+      rx_error($sformatf("record address column %0d row %0d outside the matrix", col, row));
+      return DECODE_ERROR;
+    end
+    record.col = col;
+    record.row = row;
+
+    // Hitmap: rows 0-1 and 2-3, then column pairs, then rows, then pixels
+    if (!fetch_node(root)) return DECODE_MORE;
+    for (int half = 0; half < 2; half++) begin
+      if (root[half]) begin
+        if (!fetch_node(pairs)) return DECODE_MORE;
+        for (int pair = 0; pair < 2; pair++) begin
+          if (pairs[pair]) begin
+            if (!fetch_node(rows)) return DECODE_MORE;
+            for (int r = 0; r < 2; r++) begin
+              if (rows[r]) begin
+                if (!fetch_node(pixels)) return DECODE_MORE;
+                for (int p = 0; p < 2; p++) begin
+                  if (pixels[p]) begin
+                    record.hitmap[4*(2*half+r)+2*pair+p] = 1'b1;
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Phase
+    if (!fetch(1, shared)) return DECODE_MORE;
+    if (shared == 0) begin
+      if (!fetch(4, value)) return DECODE_MORE;
+      for (int p = 0; p < 16; p++) begin
+        if (record.hitmap[p]) begin
+          record.phase[p] = 4'(value);
+        end
+      end
+    end else begin
+      for (int p = 0; p < 16; p++) begin
+        if (record.hitmap[p]) begin
+          if (!fetch(4, value)) return DECODE_MORE;
+          record.phase[p] = 4'(value);
+        end
+      end
+    end
+
+    // ToT
+    for (int p = 0; p < 16; p++) begin
+      if (record.hitmap[p]) begin
+        if (!fetch(4, value)) return DECODE_MORE;
+        record.tot[p] = 4'(value);
+      end
+    end
+
+    // Canonical phase form and range
+    fired = 0;
+    value = 0;
+    b = 1;
+    for (int p = 0; p < 16; p++) begin
+      if (record.hitmap[p]) begin
+        if (fired != 0 && int'(record.phase[p]) != value) begin
+          b = 0;
+        end
+        value = int'(record.phase[p]);
+        fired++;
+        if (record.phase[p] > 8) begin
+          rx_error($sformatf("record at %0d/%0d pixel %0d with phase %0d", col, row, p, record.phase[p]));
+          return DECODE_ERROR;
+        end
+      end
+    end
+    if (shared != 0 && b != 0) begin
+      rx_error($sformatf("record at %0d/%0d lists equal phases pixel by pixel", col, row));
+      return DECODE_ERROR;
+    end
+    return DECODE_OK;
+  endfunction
+
+  // Sampled at the rising edge: the lane bytes driven in the cycle that ends there
+  always @(posedge i_clk) begin
+    if (i_rst_n !== 1'b1) begin
+      if (event_open) begin
+        close_event();
+      end
+      restart_all();
+    end else begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        if (prbs_mode) begin
+          check_prbs(lane, i_lane_data[8*lane+:8]);
+        end else begin
+          push_byte(lane, i_lane_data[8*lane+:8]);
+          extract_frames(lane, i_cycle);
+        end
+      end
+      if (!prbs_mode) begin
+        deskew();
+      end
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,199 @@
+// Scoreboard: received events and replies against the reference model
+package sgr_scoreboard_pkg;
+  import sgr_tb_pkg::*;
+  import sgr_model_pkg::*;
+
+  class sgr_scoreboard;
+    string setup;
+    int unsigned seed;
+    int unsigned events_checked;
+    int unsigned records_checked;
+    int unsigned replies_checked;
+    int unsigned dropped_seen;
+    int unsigned incomplete_seen;
+    int unsigned overflow_seen;
+    int unsigned cut_seen;
+
+    // The environment self-test counts failures instead of stopping
+    bit count_only = 0;
+    int unsigned failures = 0;
+
+    function new(string setup, int unsigned seed);
+      this.setup = setup;
+      this.seed = seed;
+    endfunction
+
+    function void fail(longint unsigned cycle, string what);
+      if (count_only) begin
+        failures++;
+        return;
+      end
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: %s", setup, seed, cycle, what);
+    endfunction
+
+    function string header_text(bit [31:0] count, bit [5:0] tag, bit [6:0] event_num);
+      return $sformatf("count %0d tag %0d event %0d", count, tag, event_num);
+    endfunction
+
+    function string flags_text(tb_event_t ev);
+      return $sformatf("dropped %0d overflow %0d truncated %0d internal %0d lost %0d incomplete %0d records %0d",
+                       ev.dropped, ev.overflow, ev.truncated, ev.internal, ev.lost, ev.incomplete,
+                       ev.record_count);
+    endfunction
+
+    function string record_text(tb_record_t rec);
+      string text = $sformatf("(%0d,%0d) map %04h", rec.col, rec.row, rec.hitmap);
+      for (int p = 0; p < 16; p++) if (rec.hitmap[p]) text = {text, $sformatf(" p%0d:%0d/%0d", p, rec.phase[p], rec.tot[p])};
+      return text;
+    endfunction
+
+    function bit same_record(tb_record_t a, tb_record_t b);
+      if (a.col != b.col || a.row != b.row || a.hitmap != b.hitmap) return 0;
+      for (int p = 0; p < 16; p++) begin
+        if (a.hitmap[p] && (a.phase[p] != b.phase[p] || a.tot[p] != b.tot[p])) return 0;
+      end
+      return 1;
+    endfunction
+
+    // One event against its expectation
+    function void check_event(int k, exp_event_t exp, tb_event_t got, bit may_be_partial);
+      longint unsigned at = got.header_cycle;
+      string what = $sformatf("event %0d (trigger crossing %0d, selected %0d, decoded %0d)", k,
+                              exp.trigger_crossing, exp.selected, exp.decode_cycle);
+      bit header_only;
+      bit cut;
+      bit seen[int];
+      int unsigned missing_overflow = 0;
+      int unsigned missing_free = 0;
+      bit must_overflow;
+      bit may_overflow;
+
+      if (got.count != exp.count || got.tag != exp.tag || got.event_num != exp.event_num)
+        fail(at, $sformatf("%s header expected %s, seen %s", what, header_text(exp.count, exp.tag, exp.event_num),
+                           header_text(got.count, got.tag, got.event_num)));
+      if (got.internal != exp.internal || got.lost)
+        fail(at, $sformatf("%s expected internal %0d lost 0, seen %s", what, exp.internal, flags_text(got)));
+      if (got.truncated != (exp.records.size() > MAX_RECORDS))
+        fail(at, $sformatf("%s truncated flag, expected %0d, seen %s", what, exp.records.size() > MAX_RECORDS,
+                           flags_text(got)));
+
+      // header-only outcomes
+      header_only = got.dropped || got.incomplete;
+      if (got.incomplete) begin
+        if (!exp.may_incomplete || got.dropped || got.overflow)
+          fail(at, $sformatf("%s incomplete event not allowed here (may be incomplete %0d), seen %s", what,
+                             exp.may_incomplete, flags_text(got)));
+        incomplete_seen++;
+      end else if (got.dropped) begin
+        if (!exp.may_dropped)
+          fail(at, $sformatf("%s dropped event not allowed here, seen %s", what, flags_text(got)));
+        if (exp.certain_lost > 0 && !got.overflow && !exp.clear_window)
+          fail(at, $sformatf("%s %0d records surely lost, overflow flag expected, seen %s", what,
+                             exp.certain_lost, flags_text(got)));
+        if (exp.certain_lost == 0 && exp.possible_lost == 0 && got.overflow && !exp.clear_window && !exp.may_cut)
+          fail(at, $sformatf("%s no record can be lost, overflow flag not expected, seen %s", what, flags_text(got)));
+        dropped_seen++;
+      end else if (!exp.may_data) begin
+        fail(at, $sformatf("%s expected a header-only event (dropped %0d incomplete %0d), seen %s", what,
+                           exp.may_dropped, exp.may_incomplete, flags_text(got)));
+      end
+      if (header_only) begin
+        if (got.record_count != 0 || got.records.size() != 0)
+          fail(at, $sformatf("%s header-only event with records, seen %s and %0d records", what, flags_text(got),
+                             got.records.size()));
+        events_checked++;
+        return;
+      end
+
+      // records
+      foreach (got.records[r]) begin
+        int found = -1;
+        foreach (exp.records[e]) begin
+          if (exp.records[e].rec.col == got.records[r].col && exp.records[e].rec.row == got.records[r].row) found = e;
+        end
+        if (found < 0) begin
+          fail(at, $sformatf("%s unexpected record %s", what, record_text(got.records[r])));
+          continue;
+        end
+        if (seen.exists(found))
+          fail(at, $sformatf("%s record read twice %s", what, record_text(got.records[r])));
+        seen[found] = 1;
+        if (!same_record(exp.records[found].rec, got.records[r]))
+          fail(at, $sformatf("%s record expected %s, seen %s", what, record_text(exp.records[found].rec),
+                             record_text(got.records[r])));
+        records_checked++;
+      end
+      cut = got.records.size() < got.record_count;
+      if (cut && !(exp.may_cut || may_be_partial))
+        fail(at, $sformatf("%s header counts %0d records, %0d received", what, got.record_count, got.records.size()));
+      if (got.records.size() > got.record_count)
+        fail(at, $sformatf("%s header counts %0d records, %0d received", what, got.record_count, got.records.size()));
+      if (cut) cut_seen++;
+      foreach (exp.records[e]) begin
+        if (seen.exists(e)) continue;
+        case (exp.records[e].status)
+          REC_MUST: begin
+            if (!(exp.may_cut || may_be_partial))
+              fail(at, $sformatf("%s missing record %s", what, record_text(exp.records[e].rec)));
+          end
+          REC_OVERFLOW: missing_overflow++;
+          default: missing_free++;
+        endcase
+      end
+      if (!cut && got.record_count != got.records.size())
+        fail(at, $sformatf("%s record count expected %0d, seen %0d", what, got.records.size(), got.record_count));
+
+      // overflow flag, exact unless a clear or a cut leaves it open
+      must_overflow = exp.certain_lost > 0 || missing_overflow > 0;
+      may_overflow = must_overflow;
+      if (exp.clear_window || exp.may_cut || may_be_partial) begin
+        must_overflow = exp.certain_lost > 0 && !exp.clear_window;
+        may_overflow = 1;
+      end
+      if (must_overflow && !got.overflow)
+        fail(at, $sformatf("%s overflow flag expected (%0d surely lost, %0d missing), seen %s", what,
+                           exp.certain_lost, missing_overflow, flags_text(got)));
+      if (!may_overflow && got.overflow)
+        fail(at, $sformatf("%s overflow flag not expected, seen %s", what, flags_text(got)));
+      if (got.overflow) overflow_seen++;
+      events_checked++;
+    endfunction
+
+    // The whole stream: one event per trigger, in trigger order
+    function void check_events(exp_event_t exp[$], tb_event_t got[$], bit prefix_only);
+      if (!prefix_only && got.size() != exp.size())
+        fail(got.size() > 0 ? got[got.size()-1].header_cycle : 0,
+             $sformatf("expected %0d events, received %0d", exp.size(), got.size()));
+      if (got.size() > exp.size())
+        fail(got[exp.size()].header_cycle, $sformatf("expected %0d events, received %0d (next %s)", exp.size(),
+                                                     got.size(), header_text(got[exp.size()].count,
+                                                     got[exp.size()].tag, got[exp.size()].event_num)));
+      foreach (got[k]) if (k < exp.size()) check_event(k, exp[k], got[k], prefix_only && k == got.size() - 1);
+    endfunction
+
+    function void check_replies(exp_reply_t exp[$], tb_service_t got[$]);
+      tb_service_t replies[$];
+      foreach (got[n]) if (got[n].is_reply) replies.push_back(got[n]);
+      if (replies.size() != exp.size())
+        fail(replies.size() > 0 ? replies[replies.size()-1].cycle : 0,
+             $sformatf("expected %0d register replies, received %0d", exp.size(), replies.size()));
+      foreach (replies[n]) begin
+        if (n >= exp.size()) break;
+        if (replies[n].addr != exp[n].addr ||
+            (!exp[n].dont_care && (replies[n].value < exp[n].lo || replies[n].value > exp[n].hi)))
+          fail(replies[n].cycle, $sformatf("reply %0d (read decoded %0d) expected addr %02h value %04h..%04h, seen addr %02h value %04h",
+                                           n, exp[n].decode_cycle, exp[n].addr, exp[n].lo, exp[n].hi,
+                                           replies[n].addr, replies[n].value));
+        replies_checked++;
+      end
+    endfunction
+
+    function void summary();
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked; %0d dropped, %0d incomplete, %0d overflow, %0d cut",
+               setup, seed, events_checked, records_checked, replies_checked, dropped_seen, incomplete_seen,
+               overflow_seen, cut_seen);
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,140 @@
+`timescale 1ps / 1ps
+
+// Top-level testbench of Suttungr-ROC
+module tb_top
+  import sgr_tb_pkg::*;
+  import sgr_model_pkg::*;
+  import sgr_scoreboard_pkg::*;
+#(
+  parameter int unsigned REGION_COLS = 4,
+  parameter int unsigned REGION_ROWS = 4,
+  parameter int unsigned BUFFER_DEPTH = 12,
+  parameter int unsigned N_LANES = 1,
+  parameter int unsigned MAX_LATENCY = 511
+);
+
+  localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * 16;
+
+  logic rst_n;
+  logic clk;
+  logic bx_strobe;
+  longint unsigned cycle;
+  longint crossing;
+  int unsigned phase;
+
+  logic [3:0] bfm_cmd_data;
+  logic bfm_cmd_valid;
+  logic [3:0] poke_cmd_data;
+  logic poke_cmd_valid;
+  logic [3:0] cmd_data;
+  logic cmd_valid;
+
+  logic [PIXELS-1:0] disc;
+  logic [PIXELS-1:0] inject;
+  logic [N_LANES*8-1:0] lane_data;
+
+  // Clock, strobe and crossing numbering
+  sgr_pll_model u_pll (
+    .i_rst_n    (rst_n),
+    .o_clk      (clk),
+    .o_bx_strobe(bx_strobe),
+    .o_cycle    (cycle),
+    .o_crossing (crossing),
+    .o_phase    (phase)
+  );
+
+  // Command link
+  sgr_cmd_bfm u_cmd (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_crossing (crossing),
+    .i_phase    (phase),
+    .o_cmd_data (bfm_cmd_data),
+    .o_cmd_valid(bfm_cmd_valid)
+  );
+
+  // A test can place one nibble of its own on the link, for the first cycle after reset
+  assign cmd_data = poke_cmd_valid ? poke_cmd_data : bfm_cmd_data;
+  assign cmd_valid = poke_cmd_valid | bfm_cmd_valid;
+
+  // Front ends
+  sgr_fe_bfm #(
+    .REGION_COLS(REGION_COLS),
+    .REGION_ROWS(REGION_ROWS)
+  ) u_fe (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_cycle   (cycle),
+    .i_crossing(crossing),
+    .i_phase   (phase),
+    .o_disc    (disc),
+    .i_inject  (inject)
+  );
+
+  sgr_top #(
+    .REGION_COLS (REGION_COLS),
+    .REGION_ROWS (REGION_ROWS),
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .N_LANES     (N_LANES),
+    .MAX_LATENCY (MAX_LATENCY)
+  ) u_dut (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_bx_strobe(bx_strobe),
+    .i_cmd_data (cmd_data),
+    .i_cmd_valid(cmd_valid),
+    .i_disc     (disc),
+    .o_inject   (inject),
+    .o_lane_data(lane_data)
+  );
+
+  // Lane receiver
+  sgr_lane_rx #(
+    .N_LANES(N_LANES)
+  ) u_rx (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_lane_data(lane_data),
+    .i_cycle    (cycle)
+  );
+
+  // Headers entering the framer, the observation point of the empty-event latency
+  longint unsigned framer_headers[$];
+
+  always @(posedge clk) begin
+    if (u_dut.u_framer.i_word_valid && u_dut.u_framer.o_word_ready && u_dut.u_framer.i_word.control)
+      framer_headers.push_back(cycle);
+  end
+
+  // Run control
+  string test_name;
+  int unsigned seed = 1;
+  longint unsigned max_cycles = 600000;
+  string setup;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "exact_hits";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    setup = $sformatf("%s %0dx%0d depth %0d lanes %0d max latency %0d", test_name, REGION_COLS, REGION_ROWS,
+                      BUFFER_DEPTH, N_LANES, MAX_LATENCY);
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    poke_cmd_valid = 1'b0;
+    poke_cmd_data = 4'h0;
+    $display("tb_top: %s seed %0d", setup, seed);
+    run_test(test_name);
+    $display("PASS");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: watchdog, test did not finish", setup, seed, cycle);
+  end
+
+`include "sgr_tests.svh"
+
+endmodule

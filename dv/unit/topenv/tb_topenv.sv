@@ -1,0 +1,390 @@
+`timescale 1ps / 1ps
+
+// Self-test of the front-end model, the reference model and the scoreboard, without the chip
+module tb_topenv
+  import sgr_tb_pkg::*;
+  import sgr_model_pkg::*;
+  import sgr_scoreboard_pkg::*;
+#(
+  parameter int unsigned REGION_COLS = 4,
+  parameter int unsigned REGION_ROWS = 4
+);
+
+  localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * 16;
+  localparam longint unsigned MAX_CYCLES = 300000;
+
+  logic rst_n;
+  logic clk;
+  logic bx_strobe;
+  longint unsigned cycle;
+  longint crossing;
+  int unsigned phase;
+  logic [PIXELS-1:0] disc;
+  logic [PIXELS-1:0] inject;
+  int unsigned seed = 1;
+  int unsigned checks = 0;
+
+  sgr_pll_model u_pll (
+    .i_rst_n    (rst_n),
+    .o_clk      (clk),
+    .o_bx_strobe(bx_strobe),
+    .o_cycle    (cycle),
+    .o_crossing (crossing),
+    .o_phase    (phase)
+  );
+
+  sgr_fe_bfm #(
+    .REGION_COLS(REGION_COLS),
+    .REGION_ROWS(REGION_ROWS)
+  ) u_fe (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_cycle   (cycle),
+    .i_crossing(crossing),
+    .i_phase   (phase),
+    .o_disc    (disc),
+    .i_inject  (inject)
+  );
+
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) $fatal(1, "FAIL [topenv seed %0d] cycle %0d: watchdog", seed, cycle);
+  end
+
+  function automatic void expect_equal(string what, longint unsigned expected, longint unsigned seen);
+    checks++;
+    if (expected != seen)
+      $fatal(1, "FAIL [topenv %0dx%0d seed %0d] cycle %0d: %s expected %0d, seen %0d", REGION_COLS, REGION_ROWS,
+             seed, cycle, what, expected, seen);
+  endfunction
+
+  task automatic tick(int unsigned cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  function automatic int unsigned pixel_index(int unsigned col, int unsigned row, int unsigned pixel);
+    return 16 * (col * REGION_ROWS + row) + pixel;
+  endfunction
+
+  // Find the hits of one pixel
+  function automatic void hits_of(int unsigned col, int unsigned row, int unsigned pixel, ref tb_hit_t found[$]);
+    found.delete();
+    foreach (u_fe.hits[n])
+      if (u_fe.hits[n].col == col && u_fe.hits[n].row == row && u_fe.hits[n].pixel == pixel) found.push_back(u_fe.hits[n]);
+  endfunction
+
+  task automatic expect_hits(string what, int unsigned col, int unsigned row, int unsigned pixel,
+                             longint crossings[$], int unsigned phases[$], int unsigned tots[$]);
+    tb_hit_t found[$];
+    hits_of(col, row, pixel, found);
+    expect_equal({what, ": hits"}, crossings.size(), found.size());
+    foreach (found[n]) begin
+      expect_equal({what, ": crossing"}, crossings[n], found[n].crossing);
+      expect_equal({what, ": phase"}, phases[n], found[n].phase);
+      expect_equal({what, ": ToT"}, tots[n], found[n].tot);
+    end
+  endtask
+
+  // Front-end model against the hit and ToT rules
+  task automatic test_fe();
+    longint c;
+    longint unsigned start_cycle;
+
+    // a pulse high when crossing 0 starts gives no hit
+    rst_n = 1'b0;
+    inject = '0;
+    tick(4);
+    u_fe.pulse_at_cycle(pixel_index(0, 0, 0), cycle + 2, 200);
+    tick(4);
+    rst_n = 1'b1;
+    while (crossing < 0) tick();
+    c = crossing + 3;
+
+    // single pulses: phase 3 for 18 cycles, phase 0 for 5, phase 1 for 5, phase 5 for 5
+    u_fe.drive_pulse(1, 2, 5, c, 3, 18);
+    u_fe.drive_pulse(1, 2, 6, c, 0, 5);
+    u_fe.drive_pulse(1, 2, 7, c, 1, 5);
+    u_fe.drive_pulse(1, 2, 8, c, 5, 5);
+
+    // overlapping pulses make one hit: phase 2 for 10 and phase 8 for 20
+    u_fe.drive_pulse(2, 1, 0, c, 2, 10);
+    u_fe.drive_pulse(2, 1, 0, c, 8, 20);
+
+    // back to back over a crossing boundary, then saturation
+    u_fe.drive_pulse(2, 1, 1, c, 0, 9);
+    u_fe.drive_pulse(2, 1, 1, c + 1, 0, 9);
+    u_fe.drive_pulse(2, 1, 2, c, 4, 300);
+
+    // a second edge in the same crossing makes no hit and adds no ToT, one in the next crossing does
+    u_fe.drive_pulse(3, 3, 15, c, 1, 2);
+    u_fe.drive_pulse(3, 3, 15, c, 5, 30);
+    u_fe.drive_pulse(3, 3, 15, c + 6, 2, 9);
+
+    // masked pixel
+    u_fe.set_mask(0, 3, 9, 1'b1);
+    u_fe.drive_pulse(0, 3, 9, c, 0, 40);
+
+    // the waveform of the phase-3 pulse: high for exactly 18 cycles
+    start_cycle = u_fe.cycle_of(c, 3);
+    while (cycle < start_cycle - 1) tick();
+    for (int n = 0; n < 21; n++) begin
+      expect_equal("waveform", (cycle >= start_cycle && cycle < start_cycle + 18), disc[pixel_index(1, 2, 5)]);
+      tick();
+    end
+
+    // injection: one cycle at phase 4 answered in the same cycle, 27 cycles long
+    u_fe.set_inject_length(27);
+    while (!(crossing == c + 10 && phase == 3)) tick();
+    @(posedge clk);
+    inject[pixel_index(1, 1, 3)] <= 1'b1;
+    #5;
+    expect_equal("injection answered in the same cycle", 1, disc[pixel_index(1, 1, 3)]);
+    @(posedge clk);
+    inject <= '0;
+    tick(400);
+
+    expect_hits("before crossing 0", 0, 0, 0, '{}, '{}, '{});
+    expect_hits("phase 3 for 18", 1, 2, 5, '{c}, '{3}, '{2});
+    expect_hits("phase 0 for 5", 1, 2, 6, '{c}, '{0}, '{1});
+    expect_hits("phase 1 for 5", 1, 2, 7, '{c}, '{1}, '{0});
+    expect_hits("phase 5 for 5", 1, 2, 8, '{c}, '{5}, '{1});
+    expect_hits("overlap", 2, 1, 0, '{c}, '{2}, '{3});
+    expect_hits("back to back", 2, 1, 1, '{c}, '{0}, '{2});
+    expect_hits("saturation", 2, 1, 2, '{c}, '{4}, '{15});
+    expect_hits("two edges in a crossing", 3, 3, 15, '{c, c + 6}, '{1, 2}, '{0, 1});
+    expect_hits("masked", 0, 3, 9, '{}, '{}, '{});
+    expect_hits("injection", 1, 1, 3, '{c + 10}, '{4}, '{3});
+    expect_equal("total hits", 10, u_fe.hits.size());
+    expect_equal("front end idle", 1, u_fe.idle());
+  endtask
+
+  // Frames for the model, built by hand
+  function automatic tb_frame_t frame(int unsigned first, int unsigned second, longint c0);
+    tb_frame_t f;
+    f.kind = FR_RAW;
+    f.first = tb_symbol(first);
+    f.second = tb_symbol(second);
+    f.pattern = 0;
+    f.tag = 0;
+    f.bcr_flag = 0;
+    f.corrupted = 0;
+    f.crossing = longint'(c0);
+    f.decode_cycle = 100 + 9 * longint'(c0 + 3) + 1;
+    return f;
+  endfunction
+
+  function automatic tb_hit_t hit(int unsigned col, int unsigned row, int unsigned pixel, longint c,
+                                  int unsigned phase, int unsigned tot);
+    tb_hit_t h;
+    h.col = col;
+    h.row = row;
+    h.pixel = pixel;
+    h.crossing = longint'(c);
+    h.phase = phase;
+    h.tot = tot;
+    h.cycle = 100 + 9 * longint'(c) + phase;
+    return h;
+  endfunction
+
+  function automatic tb_record_t record_of(exp_record_t item);
+    return item.rec;
+  endfunction
+
+  // Received events that are exactly the expected ones
+  function automatic void as_received(exp_event_t exp[$], ref tb_event_t got[$]);
+    got.delete();
+    foreach (exp[k]) begin
+      tb_event_t ev;
+      ev.count = exp[k].count;
+      ev.tag = exp[k].tag;
+      ev.event_num = exp[k].event_num;
+      ev.dropped = 0;
+      ev.overflow = exp[k].certain_lost > 0;
+      ev.truncated = 0;
+      ev.internal = 0;
+      ev.lost = 0;
+      ev.incomplete = 0;
+      ev.records.delete();
+      foreach (exp[k].records[r]) ev.records.push_back(record_of(exp[k].records[r]));
+      ev.record_count = ev.records.size();
+      ev.header_cycle = exp[k].decode_cycle + 100;
+      got.push_back(ev);
+    end
+  endfunction
+
+  // Reference model against hand-worked cases
+  task automatic test_model();
+    sgr_ref_model model = new(4, 4, 12, 1, 511);
+    sgr_scoreboard board;
+    tb_event_t got[$];
+    tb_service_t services[$];
+    longint unsigned rx[$];
+
+    model.reset(100);
+
+    // lock, then LATENCY = 100
+    for (int n = 0; n < 32; n++) model.add_frame(frame(16, 31, 4 * n));
+    model.add_frame(frame(20, 1, 128));
+    model.add_frame(frame(24, 0, 132));
+    model.add_frame(frame(25, 0, 136));
+    model.add_frame(frame(26, 6, 140));
+    model.add_frame(frame(27, 4, 144));
+
+    // region (0,0) gets 13 records in 13 crossings, so the last finds no entry
+    for (int n = 0; n < 13; n++) model.add_hit(hit(0, 0, 0, 200 + n, 0, 1));
+
+    // the record of the interface example, pixels 5 and 6 at phase 4, ToT 3 and 12
+    model.add_hit(hit(1, 2, 5, 300, 4, 3));
+    model.add_hit(hit(1, 2, 6, 300, 4, 12));
+    model.add_hit(hit(3, 0, 15, 323, 8, 0));
+
+    // triggers, BCR, ECR
+    model.add_frame(frame(3, 2, 312));
+    model.add_frame(frame(5, 5, 400));
+    model.add_frame(frame(17, 0, 404));
+    model.add_frame(frame(2, 1, 408));
+    model.add_frame(frame(1, 16 + 7, 412));
+    model.add_frame(frame(18, 0, 416));
+    model.add_frame(frame(8, 0, 420));
+
+    // reads, errors and a rejected latency write
+    model.add_frame(frame(21, 1, 424));
+    model.add_frame(frame(21, 0, 428));
+    model.add_frame(frame(21, 9, 432));
+    model.add_frame(frame(16, 30, 436));
+    model.add_frame(frame(21, 22, 440));
+    model.add_frame(frame(21, 16, 444));
+    model.add_frame(frame(20, 1, 448));
+    model.add_frame(frame(24, 0, 452));
+    model.add_frame(frame(25, 0, 456));
+    model.add_frame(frame(26, 1, 460));
+    model.add_frame(frame(27, 4, 464));
+    model.add_frame(frame(21, 8, 468));
+    model.add_frame(frame(21, 26, 472));
+
+    model.compute(rx);
+    foreach (model.errors[n]) $fatal(1, "FAIL [topenv] model: %s", model.errors[n]);
+
+    expect_equal("events", 7, model.events.size());
+    expect_equal("event 0 count", 212, model.events[0].count);
+    expect_equal("event 0 tag", 8, model.events[0].tag);
+    expect_equal("event 0 surely lost records", 1, model.events[0].certain_lost);
+    expect_equal("event 0 records", 0, model.events[0].records.size());
+    expect_equal("event 1 count", 213, model.events[1].count);
+    expect_equal("event 1 tag", 9, model.events[1].tag);
+    expect_equal("event 2 count", 300, model.events[2].count);
+    expect_equal("event 2 tag", 20, model.events[2].tag);
+    expect_equal("event 2 number", 2, model.events[2].event_num);
+    expect_equal("event 2 records", 1, model.events[2].records.size());
+    expect_equal("event 2 hitmap", 16'h0060, model.events[2].records[0].rec.hitmap);
+    expect_equal("event 2 phase 5", 4, model.events[2].records[0].rec.phase[5]);
+    expect_equal("event 2 ToT 6", 12, model.events[2].records[0].rec.tot[6]);
+    expect_equal("event 2 record must appear", REC_MUST, model.events[2].records[0].status);
+    expect_equal("event 3 count", 302, model.events[3].count);
+    expect_equal("event 3 tag", 22, model.events[3].tag);
+    expect_equal("event 4 count after BCR", 32'hFFFF_FFA1, model.events[4].count);
+    expect_equal("event 4 tag", 5, model.events[4].tag);
+    expect_equal("event 5 count with BCR flag", 32'hFFFF_FF9C, model.events[5].count);
+    expect_equal("event 5 tag", 28, model.events[5].tag);
+    expect_equal("event 5 number", 5, model.events[5].event_num);
+    expect_equal("event 6 number after ECR", 0, model.events[6].event_num);
+    expect_equal("event 6 tag", 3, model.events[6].tag);
+    expect_equal("event 6 record", 1, model.events[6].records.size());
+    expect_equal("event 6 may not be incomplete", 0, model.events[6].may_incomplete);
+
+    expect_equal("replies", 6, model.replies.size());
+    expect_equal("reply LATENCY", 100, model.replies[0].lo);
+    expect_equal("reply CHIP_ID", 16'h5347, model.replies[1].lo);
+    expect_equal("reply CNT_CMD_ERRORS", 2, model.replies[2].lo);
+    expect_equal("reply CNT_TRIGGERS", 7, model.replies[3].lo);
+    expect_equal("reply CNT_TRIGGERS upper", 7, model.replies[3].hi);
+    expect_equal("reply STATUS", 3, model.replies[4].lo);
+    expect_equal("reply CNT_LATENCY_REJECTS", 1, model.replies[5].lo);
+    expect_equal("reply address", 26, model.replies[5].addr);
+    expect_equal("lost records lower bound", 1, model.counter_lo[4]);
+    expect_equal("LATENCY kept", 100, model.regs[1]);
+
+    // the scoreboard passes the expected stream and catches each fault
+    as_received(model.events, got);
+    board = new("topenv", seed);
+    board.count_only = 1;
+    board.check_events(model.events, got, 0);
+    expect_equal("scoreboard on a clean stream", 0, board.failures);
+    for (int fault = 0; fault < 8; fault++) begin
+      as_received(model.events, got);
+      case (fault)
+        0: got[2].records[0].tot[6] = 11;
+        1: got[2].records[0].phase[5] = 3;
+        2: got[3].tag = 0;
+        3: got[4].count++;
+        4: got.delete(1);
+        5: got[2].records.push_back(got[2].records[0]);
+        6: got[0].overflow = 0;
+        default: got[6].incomplete = 1;
+      endcase
+      if (fault == 5) got[2].record_count = 2;
+      board = new("topenv", seed);
+      board.count_only = 1;
+      board.check_events(model.events, got, 0);
+      checks++;
+      if (board.failures == 0) $fatal(1, "FAIL [topenv seed %0d]: scoreboard missed fault %0d", seed, fault);
+    end
+    foreach (model.replies[n]) begin
+      tb_service_t service;
+      service.is_reply = 1;
+      service.addr = model.replies[n].addr;
+      service.value = model.replies[n].lo;
+      service.cycle = model.replies[n].decode_cycle + 100;
+      services.push_back(service);
+    end
+    board = new("topenv", seed);
+    board.count_only = 1;
+    board.check_replies(model.replies, services);
+    expect_equal("scoreboard on clean replies", 0, board.failures);
+    services[3].value = 6;
+    board.check_replies(model.replies, services);
+    expect_equal("scoreboard on a wrong reply", 1, board.failures);
+  endtask
+
+  // Cost at full rate: clusters in 0.8% of regions per crossing
+  task automatic test_load(int unsigned crossings);
+    int unsigned first = u_fe.hits.size();
+    longint c = crossing + 4;
+    for (int unsigned n = 0; n < crossings; n++) begin
+      while (crossing < c + n - 2) tick(9);
+      for (int unsigned region = 0; region < REGION_COLS * REGION_ROWS; region++) begin
+        if ($urandom_range(999) < 8) begin
+          bit [15:0] hitmap = 16'($urandom);
+          for (int p = 0; p < 16; p++) begin
+            if (hitmap[p] && $urandom_range(3) == 0)
+              u_fe.drive_pulse(region / REGION_ROWS, region % REGION_ROWS, p, c + n, $urandom_range(8),
+                               $urandom_range(1, 140));
+          end
+        end
+      end
+    end
+    while (!u_fe.idle()) tick(9);
+    for (int n = first; n < u_fe.hits.size(); n++) begin
+      checks++;
+      if (u_fe.hits[n].tot > 15 || u_fe.hits[n].phase > 8 || (n > first && u_fe.hits[n].cycle < u_fe.hits[n-1].cycle))
+        $fatal(1, "FAIL [topenv seed %0d] cycle %0d: malformed hit %0d", seed, u_fe.hits[n].cycle, n);
+    end
+    $display("topenv: %0d hits over %0d crossings", u_fe.hits.size() - first, crossings);
+  endtask
+
+  initial begin
+    int unsigned load_crossings = 0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("load_crossings=%d", load_crossings));
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    inject = '0;
+    test_fe();
+    test_model();
+    if (load_crossings != 0) test_load(load_crossings);
+    $display("topenv: %0d checks", checks);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
