@@ -86,10 +86,11 @@ Port           In reset, and in the first cycle after it
 ============== =============================================================================
 i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 2`` starts crossing 0.
 i_cmd_*        Ignored in reset and before crossing 0. The decoder starts unlocked.
-i_disc         Ignored in reset and before crossing 0. A pixel that is high when crossing 0
-               starts fires only after it has been low.
+i_disc         Ignored in reset and up to the end of crossing 0, which is never recorded.
+               A pixel that is high when crossing 1 starts fires only after it has been low.
 o_inject       Low in reset.
-o_lane_data    All zeros in reset. From cycle ``R + 2`` on each lane sends idle frames.
+o_lane_data    All zeros in reset and until the first frame, which starts within 16
+               cycles after cycle ``R + 2``.
 ============== =============================================================================
 
 A reset returns every register to its reset value, every counter to zero,
@@ -103,7 +104,9 @@ Hit timing
 A *hit* is a leading edge of a pixel's discriminator: ``i_disc[p]`` is high in
 cycle ``e`` and was low in cycle ``e - 1``. The hit carries the stamp and phase
 of cycle ``e``. Two pulses that overlap on one pixel are one longer pulse at
-the port, so they are one hit.
+the port, so they are one hit. A pixel makes at most one hit per crossing: a
+second leading edge in the crossing of the first makes no hit, and its pulse
+adds nothing to the first hit's ToT.
 
 The time over threshold (ToT) of a hit is the number of phase-0 cycles from
 ``e`` to the end of the pulse in which ``i_disc[p]`` is high, saturating at 15.
@@ -227,11 +230,15 @@ Commands
   frame or a continuation out of order, cuts the write short. The write is then
   dropped and counted as a command error, and the interrupting frame is handled
   as usual. A continuation with no open write, a continuation whose bit 4 is
-  set, and a write to an unknown or read-only address are command errors. The
+  set, and a write to an unknown or read-only address are command errors. A
+  bad frame or a continuation that cuts a write short therefore counts two
+  command errors, one for the write and one for itself. The
   write takes effect when continuation 3 is decoded.
 * **Register read** of a defined address queues a reply, which leaves as a
-  service frame (see Service frames). A read of an undefined address is a
-  command error and gives no reply.
+  service frame (see Frame scheduling). A read of an undefined address is a
+  command error and gives no reply. Replies leave in the order of their reads,
+  except that the reply to a PIXCFG_DATA read comes when its shifts are done,
+  so replies to later reads can overtake it. Every reply carries its address.
 
 Global pulse
 ~~~~~~~~~~~~
@@ -332,7 +339,8 @@ Oldest valid crossing
 ``V`` is a crossing count, compared modulo ``2^32`` (``s`` is older than ``V``
 when ``(s - V) mod 2^32 >= 2^31``).
 
-* Reset and the end of a clear set ``V`` to the next crossing.
+* Reset sets ``V`` to crossing 1. The end of a clear sets it to the crossing in
+  which the clear ends.
 * An accepted latency write at crossing ``t`` sets ``V`` to the later of ``V``
   and ``t - L_old + 1``.
 * Every crossing ``V`` advances to at least ``now - L - D_EXP``, so it never
@@ -350,9 +358,10 @@ tag and the internal flag.
 Clear
 ~~~~~
 
-A clear empties every region buffer, column FIFO and the event builder during
-16 crossings from its decode. Queued events whose header has not left are sent
-as header-only events flagged dropped and counted. The event being sent ends at
+A clear empties every region buffer, column FIFO and the event builder. It
+starts within two cycles of the decode of its frame and ends with the 16th
+crossing that starts after that. Data events queued before the clear whose header
+has not left are sent as header-only events flagged dropped and counted. The event being sent ends at
 once, so it carries fewer records than its header says. Slots are all returned
 when the clear ends, ``V`` is set as above, and triggers whose selected crossing
 is older become incomplete events. Overflow history and internal trigger map
@@ -463,7 +472,7 @@ Each record is a bit string of four fields, most significant bit first:
 
 For example, a record in column 5, row 2 after a record in column 3, row 9,
 with pixels 5 and 6 fired (row 1, columns 1 and 2) at phase 4 and ToT 3 and
-12, is 37 bits::
+12, is 34 bits::
 
   10 001 0000010     address: column 3 + 1 + 1, row 2
   10                 root: rows 0-1 only
@@ -505,12 +514,15 @@ logical frame ``k`` goes to lane ``k mod A`` in that lane's frame slot
 ``floor(k / A)``. Lanes at or above ``A`` send idle frames. Every lane's frame
 slot ``n`` leaves at the same time on every lane.
 
-For each lane frame slot ``n`` with ``n mod 256 = 0``, every active lane sends
-an alignment frame. The receiver lines the lanes up on it. Of the other logical
-frames, every ``R``-th is a service frame, carrying the oldest waiting reply or
-else the next counter in the rotation 0x10, 0x11, ... 0x1C. Every other frame
-carries the next event word if one is waiting, then a reply if one is waiting,
-and otherwise is idle.
+Lane frame slots are counted from 0 after reset. In every slot ``n`` with
+``n mod 256 = 0`` every active lane sends an alignment frame, so the first
+frames after reset are alignment frames. The receiver lines the lanes up on
+them. The other logical frames are numbered from 1 after reset, and frames
+``R``, ``2R``, ``3R`` and so on are service frames. A service frame carries the
+oldest waiting reply, or else the next counter in the rotation 0x10, 0x11, ...
+0x1C, which starts at 0x10 after reset and advances only when a counter is
+sent. Every other frame carries the next event word if one is waiting, then a
+reply if one is waiting, and otherwise is idle.
 
 Register-read replies wait in an 8-entry FIFO. A read that finds it full is
 dropped and counted in ``CNT_REPLY_DROPS``.
@@ -532,8 +544,11 @@ PRBS
 ~~~~
 
 In PRBS mode each lane sends the PRBS-31 sequence ``x^31 + x^28 + 1`` instead
-of frames, 8 bits a cycle with the first in bit 7, from a generator set to all
-ones when PRBS mode is entered. Every lane sends the same sequence.
+of frames, 8 bits a cycle with the first in bit 7. Each bit is the XOR of the
+bits 28 and 31 before it, and the 31 bits before the first one count as ones,
+so the sequence starts with 28 zeros. The generator restarts so when PRBS mode
+is entered, and every lane sends the same sequence. When PRBS mode ends the
+framed stream resumes, and the receiver must find block lock again.
 
 Observation points
 ------------------

@@ -11,7 +11,6 @@ package sgr_pkg;
   localparam int unsigned DISC_SYNC_STAGES = 2;
 
   // Region geometry
-  localparam int unsigned REGION_SIDE = 4;
   localparam int unsigned REGION_PIXELS = 16;
   localparam int unsigned COL_W = 7;
   localparam int unsigned ROW_W = 7;

@@ -1,0 +1,61 @@
+# Suttungr-ROC build, lint, elaboration and test targets
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+FILELIST := rtl/sgr_top.f
+JOBS ?= $(shell nproc)
+
+# Shipped builds: first end-to-end, rate point, full size, layout slice and the parameter corners
+FULL := REGION_COLS=96,REGION_ROWS=80,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511
+RATE := REGION_COLS=48,REGION_ROWS=40,BUFFER_DEPTH=12,N_LANES=1,MAX_LATENCY=511
+SMALL := \
+  REGION_COLS=4,REGION_ROWS=4,BUFFER_DEPTH=12,N_LANES=1,MAX_LATENCY=511 \
+  REGION_COLS=4,REGION_ROWS=8,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511 \
+  REGION_COLS=8,REGION_ROWS=4,BUFFER_DEPTH=4,N_LANES=2,MAX_LATENCY=63 \
+  REGION_COLS=96,REGION_ROWS=4,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511 \
+  REGION_COLS=4,REGION_ROWS=80,BUFFER_DEPTH=16,N_LANES=3,MAX_LATENCY=511
+CONFIGS := $(SMALL) $(RATE) $(FULL)
+
+# Verilator needs about 0.13 s per region to lint, over 15 minutes at full size,
+# so it lints the small builds, whose 96-column and 80-row members give every
+# module its full-size parameters. slang and Yosys read every build whole.
+VERILATOR_CONFIGS := $(SMALL)
+
+.PHONY: all lint test elab mutants symbols clean
+
+all: lint elab test
+
+lint:
+	@for config in $(VERILATOR_CONFIGS); do \
+	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
+	  echo "verilator $$config"; \
+	  verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params; \
+	done
+	@for config in $(CONFIGS); do \
+	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
+	  echo "slang $$config"; \
+	  slang --quiet --top sgr_top -f $(FILELIST) $$params; \
+	done
+
+elab:
+	@mkdir -p build
+	@for config in $(CONFIGS); do \
+	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
+	  echo "elab $$config"; \
+	  yosys -q -l build/elab.log -p "read_slang --top sgr_top -f $(FILELIST) $$params; \
+	    hierarchy -check -top sgr_top; proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" ; \
+	done
+
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS)
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
+symbols:
+	python3 scripts/gen_symbols.py rtl/pkg/sgr_symbol_pkg.sv
+
+clean:
+	rm -rf build

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/table.tsv, and run each on a copy against its test."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled")
+WORK = os.path.join(ROOT, "build", "mutants")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Fixed fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r" \+ 1'b1", " - 1'b1"),
+    (r" \+ 1", " + 2"),
+    (r" - 1", " - 2"),
+    (r"!\s*(?=[a-z_(])", ""),
+    (r"~\s*(?=[a-z_(])", ""),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'0", "'1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state\w*|\w*valid\w*|\w*ready\w*|\w*req\w*|\w*grant\w*|"
+                           r"\w*lock\w*|\w*full\w*|\w*empty\w*|\w*busy\w*|\w*count\w*_r)\b")
+
+
+def unit_files():
+    """RTL files of each unit, as listed in dv/mutants/units (unit name and file globs)."""
+    units = {}
+    with open(os.path.join(ROOT, "dv", "mutants", "units"), encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) >= 3 and not line.startswith("#"):
+                units[fields[0]] = (fields[1], fields[2:])
+    return units
+
+
+def candidate_lines(path):
+    """Lines of logic: outside assertions, comments and declarations."""
+    lines = []
+    in_assert = False
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//", 1)[0].rstrip()
+            if re.match(r"\s*`ifndef SYNTHESIS", code):
+                in_assert = True
+            if in_assert:
+                if re.match(r"\s*`endif", code):
+                    in_assert = False
+                continue
+            if not code.strip() or re.match(r"\s*(logic|input|output|localparam|parameter|typedef|"
+                                             r"module|import|endmodule|end|begin|else|default)\b",
+                                             code.strip()):
+                continue
+            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                lines.append((path, number, code, kind))
+    return lines
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def shuf(items, seed):
+    """Shuffle with coreutils shuf and a fixed random source, so a draw can be repeated."""
+    source = os.path.join(WORK, f"random-{seed}")
+    os.makedirs(WORK, exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(bytes((seed * 7919 + i * 104729) % 251 for i in range(1 << 16)))
+    text = "\n".join(str(i) for i in range(len(items)))
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=text, text=True,
+                           capture_output=True, check=True).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def read_table():
+    if not os.path.isfile(TABLE):
+        return []
+    with open(TABLE, encoding="utf-8") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", encoding="utf-8", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    units = unit_files()
+    per_kind = {"control": [], "data": []}
+    for unit, (test, patterns) in units.items():
+        for pattern in patterns:
+            for path in sorted(os.path.relpath(p, ROOT) for p in
+                               __import__("glob").glob(os.path.join(ROOT, pattern))):
+                for cand in candidate_lines(path):
+                    if (cand[0], str(cand[1])) not in taken:
+                        per_kind[cand[3]].append((unit, test) + cand)
+    next_id = len(rows) + 1
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        drawn = 0
+        for unit, test, path, number, code, _ in shuf(per_kind[kind], args.seed):
+            if drawn == count:
+                break
+            new = mutate(code)
+            if new is None or new == code:
+                continue
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number),
+                         "kind": kind, "old": code.strip(), "new": new.strip(), "test": test,
+                         "waiver": ""})
+            next_id += 1
+            drawn += 1
+    write_table(rows)
+    print(f"{len(rows)} mutants in {os.path.relpath(TABLE, ROOT)}")
+    return 0
+
+
+def run_one(row):
+    copy = os.path.join(WORK, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
+    target = os.path.join(copy, row["file"])
+    with open(target, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    original = lines[number - 1]
+    if original.strip().split("//", 1)[0].strip() != row["old"]:
+        return row, "line gone"
+    lines[number - 1] = original.replace(row["old"], row["new"], 1)
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    result = subprocess.run([sys.executable, os.path.join(copy, "scripts", "run_tests.py"),
+                             "--jobs", "1", f"^{re.escape(row['test'])}$"],
+                            cwd=copy, capture_output=True, text=True, check=False)
+    output = result.stdout
+    if re.search(r"^build .* FAILED", output, re.M):
+        return row, "no build"
+    if re.search(r"^0 passed, [1-9]", output, re.M):
+        return row, "killed"
+    return row, "survived"
+
+
+def run(args):
+    rows = read_table()
+    enabled = set()
+    if os.path.isfile(ENABLED):
+        with open(ENABLED, encoding="ascii") as handle:
+            enabled = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
+    selected = [row for row in rows if row["unit"] in enabled]
+    if not selected:
+        print("no mutant enabled")
+        return 1
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict in pool.map(run_one, selected):
+            waived = bool(row["waiver"])
+            bad = verdict != "killed" and not waived
+            failures += bad
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}"
+                  + (f" (waived: {row['waiver']})" if waived and verdict != "killed" else ""))
+    print(f"mutants: {len(selected) - failures} killed or waived, {failures} not")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

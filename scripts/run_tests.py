@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Build and run the self-checking testbenches listed in dv/unit/*/runs and dv/tests/top.runs."""
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "test")
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "-CFLAGS", "-O1", "--build-jobs", "2",
+]
+
+
+def read_runs(path):
+    runs = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 3:
+                raise SystemExit(f"{path}: malformed run line: {line}")
+            name, overrides, plusargs = fields[0], fields[1], fields[2:]
+            overrides = [] if overrides == "-" else overrides.split(",")
+            plusargs = [] if plusargs == ["-"] else plusargs
+            runs.append((name, overrides, plusargs))
+    return runs
+
+
+def suites():
+    found = []
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_root)):
+        folder = os.path.join(unit_root, unit)
+        runs = os.path.join(folder, "runs")
+        if os.path.isfile(runs):
+            found.append((unit, f"tb_{unit}", os.path.join(folder, "files.f"), runs))
+    top_runs = os.path.join(ROOT, "dv", "tests", "top.runs")
+    if os.path.isfile(top_runs):
+        found.append(("top", "tb_top", os.path.join(ROOT, "dv", "tb", "files.f"), top_runs))
+    return found
+
+
+def build(suite, top, filelist, overrides):
+    key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
+    mdir = os.path.join(BUILD, f"{suite}_{key}")
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", mdir,
+                                             "-f", filelist] + overrides
+    start = time.time()
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
+    log = os.path.join(BUILD, f"{suite}_{key}.build.log")
+    os.makedirs(BUILD, exist_ok=True)
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    binary = os.path.join(mdir, f"V{top}")
+    ok = result.returncode == 0 and os.path.isfile(binary)
+    return ok, binary, log, time.time() - start
+
+
+def run(binary, plusargs, log, timeout):
+    seed = 1
+    for arg in plusargs:
+        match = re.match(r"\+seed=(\d+)", arg)
+        if match:
+            seed = int(match.group(1))
+    cmd = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs
+    start = time.time()
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                timeout=timeout, check=False)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") + "\nTIMEOUT\n"
+        code = -1
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(output)
+    lines = [line for line in output.splitlines() if line.strip()]
+    passed = code == 0 and any(line.strip() == "PASS" for line in lines[-5:])
+    return passed, time.time() - start
+
+
+def known_failures():
+    path = os.path.join(ROOT, "dv", "known_failures")
+    known = {}
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("filter", nargs="?", default="")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    jobs = []
+    for suite, top, filelist, runs_file in suites():
+        for name, overrides, plusargs in read_runs(runs_file):
+            full = f"{suite}.{name}"
+            if args.filter and not re.search(args.filter, full):
+                continue
+            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
+    if not jobs:
+        print("no test matched")
+        print("0 passed, 1 failed")
+        return 1
+
+    builds = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        keys = sorted({(j[0], j[1], j[2], j[3]) for j in jobs})
+        futures = {key: pool.submit(build, key[0], key[1], key[2], list(key[3])) for key in keys}
+        for key, future in futures.items():
+            builds[key] = future.result()
+            ok, _, log, seconds = builds[key]
+            label = " ".join(key[3]) or "default"
+            print(f"build {key[0]} [{label}] {'ok' if ok else 'FAILED'} {seconds:.0f}s"
+                  + ("" if ok else f" (see {os.path.relpath(log, ROOT)})"), flush=True)
+
+        results = {}
+        futures = {}
+        for job in jobs:
+            suite, top, filelist, overrides, name, plusargs = job
+            ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
+            if not ok:
+                results[job] = (False, 0.0, "build failed")
+                continue
+            log = os.path.join(BUILD, f"{suite}.{name}.log")
+            futures[job] = (pool.submit(run, binary, list(plusargs), log, args.timeout), log)
+        for job, (future, log) in futures.items():
+            passed, seconds = future.result()
+            results[job] = (passed, seconds, os.path.relpath(log, ROOT))
+
+    known = known_failures()
+    passed = failed = expected = 0
+    for job in jobs:
+        ok, seconds, note = results[job]
+        full = f"{job[0]}.{job[4]}"
+        if ok:
+            status = "PASS"
+        elif full in known:
+            status = "KNOWN"
+        else:
+            status = "FAIL"
+        print(f"{status} {full} {seconds:.1f}s" + ("" if ok else f" ({note})"))
+        passed += ok
+        expected += (not ok) and full in known
+        failed += (not ok) and full not in known
+    if expected:
+        print(f"{expected} known failures, each listed with its reason in dv/known_failures")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
