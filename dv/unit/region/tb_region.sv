@@ -1,0 +1,792 @@
+// Unit testbench of sgr_region against its own model of the region contract
+`timescale 1ps / 1ps
+
+module tb_region;
+  import sgr_pkg::*;
+
+  parameter int unsigned BUFFER_DEPTH = 12;
+  parameter int unsigned MAX_LATENCY = 511;
+
+  localparam int HALF_PERIOD = 1389;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int SLOT_COUNT = SLOTS;
+  localparam int REQ_TIMEOUT = 24;
+  localparam longint EXPIRY_DELAY = longint'(D_EXP);
+  localparam longint CYCLES_PER_CROSSING = longint'(PHASES);
+
+  // Clock and DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  matrix_ctrl_t ctrl;
+  hitmap_t disc;
+  hitmap_t inject;
+  slot_t read_slot;
+  logic req;
+  logic grant;
+  logic record_valid;
+  region_record_t record;
+  logic match;
+  logic overflow;
+  logic [HITOR_LINES-1:0] hitor;
+  logic cfg_din;
+  logic cfg_dout;
+
+  always #HALF_PERIOD clk = ~clk;
+
+  sgr_region #(
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .MAX_LATENCY (MAX_LATENCY)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ctrl        (ctrl),
+      .i_disc        (disc),
+      .o_inject      (inject),
+      .i_read_slot   (read_slot),
+      .o_req         (req),
+      .i_grant       (grant),
+      .o_record_valid(record_valid),
+      .o_record      (record),
+      .o_match       (match),
+      .o_overflow    (overflow),
+      .o_hitor       (hitor),
+      .i_cfg_din     (cfg_din),
+      .o_cfg_dout    (cfg_dout)
+  );
+
+  // Knobs, set by the scenario
+  int unsigned seed = 1;
+  int latency = 32;
+  int trig_delay = 3;
+  int scale = 1;
+  int hit_permille = 0;
+  int trig_percent = 0;
+  int inject_permille = 0;
+  int block_permille = 0;
+  bit reader_hold = 1'b0;
+  int reset_request = 0;
+  int clear_request = 0;
+  bit finished = 1'b0;
+
+  // Periphery state
+  longint cyc = 0;
+  longint marker_start = -1;
+  longint crossing = -1;
+  longint last_trig_due = 0;
+  longint end_cycle[REGION_PIXELS];
+  typedef struct {
+    int pixel;
+    longint at;
+    int len;
+  } pulse_t;
+  pulse_t pulses[$];
+  hitmap_t disc_d1 = '0;
+  hitmap_t disc_d2 = '0;
+  int clear_left = 0;
+  bit clear_was_high = 1'b0;
+  bit clear_ended = 1'b0;
+  int first_after_reset = 0;
+  longint bcast_crossing = 0;
+
+  typedef struct {
+    longint crossing;
+    longint due;
+  } trig_t;
+  trig_t  trig_q  [$];
+  longint expire_q[$];
+
+  typedef enum int {
+    CFG_SHIFT,
+    CFG_LOAD,
+    CFG_CAPTURE
+  } cfg_kind_e;
+  typedef struct {
+    cfg_kind_e kind;
+    bit din;
+  } cfg_op_t;
+  cfg_op_t cfg_q[$];
+  longint cfg_next = 0;
+
+  // Reader, one entry per trigger item in slot order
+  typedef struct {
+    int slot;
+    longint crossing;
+    bit known;
+    bit matched;
+  } read_t;
+  read_t rq[$];
+  int next_slot = 0;
+  longint slot_since = 0;
+  longint last_grant = -10;
+  longint block_until = 0;
+
+  // Model state
+  typedef enum int {
+    REC_PENDING,
+    REC_UNMATCHED,
+    REC_MATCHED
+  } rec_state_e;
+  typedef struct {
+    bit [REGION_PIXELS-1:0] hitmap;
+    int phase[REGION_PIXELS];
+    int tot[REGION_PIXELS];
+    rec_state_e state;
+    int slot;
+  } model_rec_t;
+  model_rec_t recs[longint];
+  longint mlist[$];
+  bit m_running = 1'b0;
+  longint m_crossing = -1;
+  int m_phase = 0;
+  bit m_prev[REGION_PIXELS];
+  bit m_fired[REGION_PIXELS];
+  bit m_tracking[REGION_PIXELS];
+  int m_tot[REGION_PIXELS];
+  longint m_pulse_crossing[REGION_PIXELS];
+  bit [PIXCFG_REGION_BITS-1:0] m_chain = '0;
+  bit [PIXCFG_REGION_BITS-1:0] m_active = '0;
+
+  // Expected outputs
+  bit exp_match = 1'b0;
+  bit exp_record_valid = 1'b0;
+  model_rec_t exp_record;
+  longint exp_record_crossing;
+  hitmap_t exp_inject = '0;
+  bit exp_dout = 1'b0;
+  bit exp_overflow[longint];
+  bit [HITOR_LINES-1:0] exp_hitor[longint];
+
+  // Request history, indexed by cycle modulo 4
+  bit hist_head_valid[4];
+  int hist_head_slot[4];
+  int hist_read_slot[4];
+  bit hist_grant[4];
+  bit hist_clear[4];
+  bit hist_rst_n[4];
+
+  // Statistics
+  int n_records = 0;
+  int n_overflows = 0;
+  int n_matches = 0;
+  int n_expired = 0;
+  int n_hitor = 0;
+  int n_injects = 0;
+  int n_saturated = 0;
+  int n_req_checks = 0;
+  int n_second_edges = 0;
+
+  function automatic int urange(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic string config_text();
+    return $sformatf(
+        "depth=%0d max_latency=%0d latency=%0d seed=%0d cycle=%0d",
+        BUFFER_DEPTH,
+        MAX_LATENCY,
+        latency,
+        seed,
+        cyc
+    );
+  endfunction
+
+  task automatic fail(input string what);
+    $error("%s: %s", config_text(), what);
+    $fatal(1, "FAIL");
+  endtask
+
+  function automatic int allocated_count();
+    int count = 0;
+    foreach (recs[k]) begin
+      if (recs[k].state != REC_PENDING) count++;
+    end
+    return count;
+  endfunction
+
+  // Output checks for the current cycle
+  task automatic check_outputs();
+    int h1 = int'((cyc - 1) % 4);
+    int h2 = int'((cyc - 2) % 4);
+    bit exp_overflow_now = exp_overflow.exists(cyc) ? exp_overflow[cyc] : 1'b0;
+    bit [HITOR_LINES-1:0] exp_hitor_now = exp_hitor.exists(cyc) ? exp_hitor[cyc] : '0;
+    bit want1;
+    bit want2;
+
+    exp_overflow.delete(cyc);
+    exp_hitor.delete(cyc);
+
+    if (match !== exp_match) fail($sformatf("o_match expected %0b seen %0b", exp_match, match));
+    if (overflow !== exp_overflow_now) begin
+      fail($sformatf("o_overflow expected %0b seen %0b", exp_overflow_now, overflow));
+    end
+    if (hitor !== exp_hitor_now) begin
+      fail($sformatf("o_hitor expected %b seen %b", exp_hitor_now, hitor));
+    end
+    if (inject !== exp_inject) fail($sformatf("o_inject expected %h seen %h", exp_inject, inject));
+    if (cfg_dout !== exp_dout)
+      fail($sformatf("o_cfg_dout expected %0b seen %0b", exp_dout, cfg_dout));
+    if (record_valid !== exp_record_valid) begin
+      fail($sformatf("o_record_valid expected %0b seen %0b", exp_record_valid, record_valid));
+    end
+    if (exp_record_valid) begin
+      if (record.hitmap !== exp_record.hitmap) begin
+        fail($sformatf(
+             "record of crossing %0d hitmap expected %h seen %h",
+             exp_record_crossing,
+             exp_record.hitmap,
+             record.hitmap
+             ));
+      end
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        if (record.phase[p] !== PHASE_W'(exp_record.phase[p])) begin
+          fail($sformatf(
+               "record of crossing %0d pixel %0d phase expected %0d seen %0d",
+               exp_record_crossing,
+               p,
+               exp_record.phase[p],
+               record.phase[p]
+               ));
+        end
+        if (record.tot[p] !== TOT_W'(exp_record.tot[p])) begin
+          fail($sformatf(
+               "record of crossing %0d pixel %0d ToT expected %0d seen %0d",
+               exp_record_crossing,
+               p,
+               exp_record.tot[p],
+               record.tot[p]
+               ));
+        end
+      end
+      n_records++;
+    end
+    if (overflow === 1'b1) n_overflows++;
+    if (hitor !== '0) n_hitor++;
+    if (inject !== '0) n_injects++;
+
+    // Request: exact when its inputs were steady for two cycles, never spurious
+    if (cyc >= 3 && rst_n) begin
+      want1 = hist_head_valid[h1] && hist_head_slot[h1] == hist_read_slot[h1];
+      want2 = hist_head_valid[h2] && hist_head_slot[h2] == hist_read_slot[h2];
+      if (hist_rst_n[h1] && hist_rst_n[h2] && !hist_grant[h1] && !hist_grant[h2] &&
+          !hist_clear[h1] && !hist_clear[h2] && hist_head_valid[h1] == hist_head_valid[h2] &&
+          hist_head_slot[h1] == hist_head_slot[h2] && hist_read_slot[h1] == hist_read_slot[h2]) begin
+        n_req_checks++;
+        if (req !== want1)
+          fail($sformatf(
+               "o_req expected %0b seen %0b for read slot %0d", want1, req, hist_read_slot[h1]));
+      end else if (req === 1'b1 && !want1 && !want2) begin
+        fail($sformatf("o_req raised with no matched record of read slot %0d", hist_read_slot[h1]));
+      end
+    end
+  endtask
+
+  // Stimulus for the current cycle
+  // A cluster of one to four pixels, sometimes with a second short pulse on
+  // one of them in the same crossing
+  task automatic schedule_cluster();
+    int pixels = urange(1, 4);
+    int base = urange(0, REGION_PIXELS - 1);
+    bit same_start = ($urandom % 2) == 0;
+    int start = urange(1, 9);
+    for (int k = 0; k < pixels; k++) begin
+      int kind = urange(0, 99);
+      int len;
+      pulse_t pulse;
+      if (kind < 25) len = urange(1, 10);
+      else if (kind < 85) len = urange(9, 140);
+      else if (kind < 95) len = urange(130, 200);
+      else len = urange(300, 1200);
+      pulse.pixel = (base + urange(0, 5)) % REGION_PIXELS;
+      pulse.at = cyc + longint'(same_start ? start : urange(1, 9));
+      pulse.len = len;
+      pulses.push_back(pulse);
+      if (len <= 3 && urange(0, 1) == 0) begin
+        pulse.at  = pulse.at + longint'(len + urange(1, 4));
+        pulse.len = urange(1, 30);
+        pulses.push_back(pulse);
+      end
+    end
+  endtask
+
+  task automatic drive_inputs();
+    ctrl = '0;
+    ctrl.bcast.kind = BCAST_IDLE;
+    grant = 1'b0;
+    cfg_din = 1'b0;
+
+    // Reset
+    if (reset_request > 0) begin
+      rst_n = 1'b0;
+      reset_request--;
+      marker_start = cyc + 3 + longint'(urange(0, 3));
+      crossing = -1;
+      trig_q.delete();
+      expire_q.delete();
+      rq.delete();
+      next_slot = 0;
+      clear_left = 0;
+      last_trig_due = 0;
+      first_after_reset = 1;
+    end else begin
+      rst_n = 1'b1;
+    end
+
+    // Clear
+    if (rst_n && clear_request > 0) begin
+      clear_left = clear_request;
+      clear_request = 0;
+    end
+    if (clear_left > 0) begin
+      ctrl.clear = 1'b1;
+      clear_left--;
+    end
+    clear_ended = clear_was_high && !ctrl.clear;
+    clear_was_high = ctrl.clear;
+
+    // Crossing marker, expiry and trigger decisions
+    if (rst_n && marker_start >= 0 && cyc >= marker_start && (cyc - marker_start) % CYCLES_PER_CROSSING == 0) begin
+      crossing = (cyc - marker_start) / CYCLES_PER_CROSSING;
+      ctrl.bx_start = 1'b1;
+      if (crossing - latency - EXPIRY_DELAY >= 0) begin
+        expire_q.push_back(crossing - latency - EXPIRY_DELAY);
+      end
+      if (crossing - latency >= 0 && urange(0, 99) < trig_percent) begin
+        trig_t item;
+        item.crossing = crossing - latency;
+        item.due = cyc + trig_delay * CYCLES_PER_CROSSING + longint'(urange(1, 8));
+        if (item.due <= last_trig_due) item.due = last_trig_due + 1;
+        last_trig_due = item.due;
+        trig_q.push_back(item);
+      end
+      if (urange(0, 999) < hit_permille) schedule_cluster();
+    end
+    ctrl.stamp = stamp_t'(crossing < 0 ? 0 : crossing);
+
+    // Reader
+    if (rst_n && !ctrl.clear && !clear_ended && rq.size() > 0 && !reader_hold &&
+        cyc >= block_until) begin
+      if (urange(0, 999) < block_permille) begin
+        block_until = cyc + urange(1, 300);
+      end else if (int'(read_slot) != rq[0].slot) begin
+        read_slot  = slot_t'(rq[0].slot);
+        slot_since = cyc;
+      end else if (rq[0].known && !rq[0].matched) begin
+        if (cyc - slot_since >= 3) void'(rq.pop_front());
+      end else if (rq[0].known) begin
+        if (cyc - slot_since >= 2 && cyc - last_grant >= 2 && req === 1'b1) begin
+          grant = 1'b1;
+          last_grant = cyc;
+          void'(rq.pop_front());
+        end else if (cyc - slot_since > REQ_TIMEOUT && cyc - last_grant > REQ_TIMEOUT) begin
+          fail($sformatf(
+               "no request for matched record of crossing %0d in slot %0d",
+               rq[0].crossing,
+               rq[0].slot
+               ));
+        end
+      end
+    end
+
+    // Broadcast bus, triggers first
+    if (rst_n) begin
+      if (first_after_reset == 1 || clear_ended) begin
+        // Trigger item in the first cycle after reset or clear, for a crossing that has no data
+        ctrl.bcast.kind  = BCAST_TRIGGER;
+        ctrl.bcast.stamp = stamp_t'(crossing - 3);
+        ctrl.bcast.slot  = slot_t'(next_slot % SLOT_COUNT);
+        bcast_crossing   = crossing - 3;
+        if (rq.size() < SLOT_COUNT) begin
+          rq.push_back('{slot: next_slot % SLOT_COUNT, crossing: crossing - 3, known: 0,
+                       matched: 0});
+          next_slot++;
+        end else begin
+          ctrl.bcast.kind = BCAST_IDLE;
+        end
+      end else if (trig_q.size() > 0 && trig_q[0].due <= cyc) begin
+        trig_t item = trig_q.pop_front();
+        if (rq.size() < SLOT_COUNT) begin
+          ctrl.bcast.kind  = BCAST_TRIGGER;
+          ctrl.bcast.stamp = stamp_t'(item.crossing);
+          ctrl.bcast.slot  = slot_t'(next_slot % SLOT_COUNT);
+          bcast_crossing   = item.crossing;
+          rq.push_back('{slot: next_slot % SLOT_COUNT, crossing: item.crossing, known: 0,
+                       matched: 0});
+          next_slot++;
+        end
+      end else if (expire_q.size() > 0 && urange(0, 3) == 0) begin
+        ctrl.bcast.kind  = BCAST_EXPIRE;
+        ctrl.bcast.stamp = stamp_t'(expire_q[0]);
+        bcast_crossing   = expire_q.pop_front();
+      end
+    end
+    if (first_after_reset > 0 && first_after_reset < 3 && rst_n) first_after_reset++;
+
+    // Pixel configuration
+    if (rst_n && cfg_q.size() > 0 && cyc >= cfg_next) begin
+      cfg_op_t op = cfg_q.pop_front();
+      case (op.kind)
+        CFG_SHIFT: begin
+          ctrl.cfg_shift = 1'b1;
+          cfg_din = op.din;
+        end
+        CFG_LOAD: ctrl.cfg_load = 1'b1;
+        default:  ctrl.cfg_capture = 1'b1;
+      endcase
+      cfg_next = cyc + urange(1, 4);
+    end
+
+    // Injection
+    if (rst_n && urange(0, 999) < inject_permille) ctrl.inject = 1'b1;
+
+    // Directed edges: one in the first cycle after reset, one at phase 1 of
+    // crossing 0, and one that the region sees in the first cycle after clear
+    if (rst_n && (first_after_reset == 2 || cyc == marker_start - 1 || clear_left == 1)) begin
+      pulses.push_back('{pixel: urange(0, REGION_PIXELS - 1), at: cyc, len: urange(20, 60)});
+    end
+
+    // Discriminators at the port, overlapping pulses merged
+    for (int k = pulses.size() - 1; k >= 0; k--) begin
+      if (pulses[k].at <= cyc) begin
+        int p = pulses[k].pixel;
+        if (end_cycle[p] < cyc + longint'(pulses[k].len))
+          end_cycle[p] = cyc + longint'(pulses[k].len);
+        pulses.delete(k);
+      end
+    end
+    for (int p = 0; p < REGION_PIXELS; p++) disc[p] = (cyc < end_cycle[p]);
+  endtask
+
+  // Model of the region contract for the current cycle
+  task automatic model_step();
+    int h = int'(cyc % 4);
+    hitmap_t sample = disc_d2;
+    bit marker = ctrl.bx_start;
+    hitmap_t mask = m_active[REGION_PIXELS-1:0];
+    hitmap_t inject_enable = m_active[2*REGION_PIXELS-1:REGION_PIXELS];
+    logic [HITOR_GROUP_W-1:0] group = m_active[PIXCFG_REGION_BITS-1:2*REGION_PIXELS];
+    bit next_match = 1'b0;
+    bit next_record_valid = 1'b0;
+
+    // State seen by the request register in this cycle
+    hist_head_valid[h] = mlist.size() > 0;
+    hist_head_slot[h] = mlist.size() > 0 ? recs[mlist[0]].slot : -1;
+    hist_read_slot[h] = int'(read_slot);
+    hist_grant[h] = grant;
+    hist_clear[h] = ctrl.clear;
+    hist_rst_n[h] = rst_n;
+
+    if (!rst_n) begin
+      recs.delete();
+      mlist.delete();
+      m_running = 1'b0;
+      m_crossing = -1;
+      m_phase = 0;
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        m_prev[p] = 1'b1;
+        m_fired[p] = 1'b0;
+        m_tracking[p] = 1'b0;
+      end
+      m_chain = '0;
+      m_active = '0;
+      exp_match = 1'b0;
+      exp_record_valid = 1'b0;
+      exp_inject = '0;
+      exp_dout = 1'b0;
+      foreach (exp_overflow[k]) if (k > cyc) exp_overflow[k] = 1'b0;
+      foreach (exp_hitor[k]) if (k > cyc) exp_hitor[k] = '0;
+      disc_d2 = disc_d1;
+      disc_d1 = disc;
+      return;
+    end
+
+    // Crossing end: one record of every edge of the crossing
+    if (marker) begin
+      if (!ctrl.clear && recs.exists(m_crossing) && recs[m_crossing].state == REC_PENDING) begin
+        exp_hitor[cyc+2] = HITOR_LINES'(1) << group;
+        if (allocated_count() < int'(BUFFER_DEPTH)) begin
+          recs[m_crossing].state = REC_UNMATCHED;
+        end else begin
+          recs.delete(m_crossing);
+          exp_overflow[cyc+2] = 1'b1;
+        end
+      end
+      m_crossing = crossing;
+      m_phase = 0;
+      for (int p = 0; p < REGION_PIXELS; p++) m_fired[p] = 1'b0;
+    end else if (m_phase < int'(PHASES) - 1) begin
+      m_phase++;
+    end
+
+    // Clear forgets everything
+    if (ctrl.clear) begin
+      recs.delete();
+      mlist.delete();
+      for (int p = 0; p < REGION_PIXELS; p++) m_fired[p] = 1'b0;
+      foreach (rq[k]) begin
+        rq[k].known   = 1'b1;
+        rq[k].matched = 1'b0;
+      end
+    end
+
+    // ToT of running pulses, then new edges
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      if (m_tracking[p]) begin
+        if (!sample[p]) begin
+          m_tracking[p] = 1'b0;
+        end else if (marker) begin
+          m_tot[p]++;
+          if (m_tot[p] == TOT_MAX) begin
+            m_tracking[p] = 1'b0;
+            n_saturated++;
+          end
+          if (recs.exists(m_pulse_crossing[p])) recs[m_pulse_crossing[p]].tot[p] = m_tot[p];
+        end
+      end
+      if (m_running && sample[p] && !m_prev[p] && !mask[p] && !ctrl.clear && m_fired[p]) begin
+        n_second_edges++;
+      end
+      if (m_running && sample[p] && !m_prev[p] && !mask[p] && !ctrl.clear && !m_fired[p]) begin
+        m_fired[p] = 1'b1;
+        m_tracking[p] = 1'b1;
+        m_tot[p] = marker ? 1 : 0;
+        m_pulse_crossing[p] = m_crossing;
+        if (!recs.exists(m_crossing)) begin
+          model_rec_t fresh;
+          fresh.hitmap = '0;
+          for (int q = 0; q < REGION_PIXELS; q++) begin
+            fresh.phase[q] = 0;
+            fresh.tot[q]   = 0;
+          end
+          fresh.state = REC_PENDING;
+          fresh.slot = -1;
+          recs[m_crossing] = fresh;
+        end
+        recs[m_crossing].hitmap[p] = 1'b1;
+        recs[m_crossing].phase[p] = m_phase;
+        recs[m_crossing].tot[p] = m_tot[p];
+      end
+      m_prev[p] = sample[p];
+    end
+    if (marker) m_running = 1'b1;
+
+    // Broadcast items
+    if (!ctrl.clear && ctrl.bcast.kind == BCAST_TRIGGER) begin
+      longint target = bcast_crossing;
+      if (recs.exists(target) && recs[target].state == REC_UNMATCHED) begin
+        recs[target].state = REC_MATCHED;
+        recs[target].slot  = int'(ctrl.bcast.slot);
+        mlist.push_back(target);
+        next_match = 1'b1;
+        n_matches++;
+      end
+      rq[rq.size()-1].known   = 1'b1;
+      rq[rq.size()-1].matched = next_match;
+    end else if (ctrl.clear && ctrl.bcast.kind == BCAST_TRIGGER) begin
+      rq[rq.size()-1].known   = 1'b1;
+      rq[rq.size()-1].matched = 1'b0;
+    end
+    if (!ctrl.clear && ctrl.bcast.kind == BCAST_EXPIRE) begin
+      if (recs.exists(bcast_crossing) && recs[bcast_crossing].state == REC_UNMATCHED) begin
+        recs.delete(bcast_crossing);
+        n_expired++;
+      end
+    end
+
+    // Readout
+    if (grant) begin
+      if (mlist.size() == 0) fail("grant with no matched record in the model");
+      exp_record_crossing = mlist.pop_front();
+      exp_record = recs[exp_record_crossing];
+      if (exp_record.slot != int'(read_slot)) begin
+        fail($sformatf(
+             "granted slot %0d but the oldest matched record has slot %0d",
+             read_slot,
+             exp_record.slot
+             ));
+      end
+      recs.delete(exp_record_crossing);
+      next_record_valid = 1'b1;
+    end
+
+    // Configuration chain and injection
+    exp_inject = ctrl.inject ? inject_enable : '0;
+    if (ctrl.cfg_load) m_active = m_chain;
+    if (ctrl.cfg_capture) m_chain = m_active;
+    else if (ctrl.cfg_shift) m_chain = {m_chain[PIXCFG_REGION_BITS-2:0], cfg_din};
+    exp_dout = m_chain[PIXCFG_REGION_BITS-1];
+
+    exp_match = next_match;
+    exp_record_valid = next_record_valid;
+    disc_d2 = disc_d1;
+    disc_d1 = disc;
+  endtask
+
+  // Scenario helpers
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic program_config(input bit [PIXCFG_REGION_BITS-1:0] value, input bit capture_after);
+    for (int b = PIXCFG_REGION_BITS - 1; b >= 0; b--)
+      cfg_q.push_back('{kind: CFG_SHIFT, din: value[b]});
+    cfg_q.push_back('{kind: CFG_LOAD, din: 1'b0});
+    if (capture_after) begin
+      cfg_q.push_back('{kind: CFG_CAPTURE, din: 1'b0});
+      for (int b = 0; b < PIXCFG_REGION_BITS; b++) begin
+        cfg_q.push_back('{kind: CFG_SHIFT, din: 1'($urandom)});
+      end
+    end
+    while (cfg_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  function automatic bit [PIXCFG_REGION_BITS-1:0] random_config();
+    bit [PIXCFG_REGION_BITS-1:0] value;
+    hitmap_t mask = '0;
+    repeat (urange(0, 3)) mask[urange(0, REGION_PIXELS-1)] = 1'b1;
+    value = {2'($urandom), 16'($urandom), mask};
+    return value;
+  endfunction
+
+  task automatic traffic(input int cycles, input int hits, input int trigs, input int blocks);
+    hit_permille = hits;
+    trig_percent = trigs;
+    block_permille = blocks;
+    inject_permille = 5;
+    wait_cycles(cycles);
+  endtask
+
+  task automatic drain();
+    hit_permille = 0;
+    trig_percent = 0;
+    block_permille = 0;
+    inject_permille = 0;
+    reader_hold = 1'b0;
+    wait_cycles((latency + D_EXP + 20) * PHASES + 200);
+    while (rq.size() > 0 || trig_q.size() > 0) @(posedge clk);
+    wait_cycles(20);
+  endtask
+
+  // Scenario
+  // The hit rate keeps the buffer about half full at the run's latency, and
+  // the phases get longer with the latency so that enough records are read.
+  task automatic scenario();
+    int lifetime = latency + int'(D_EXP);
+    int base = 4000 * scale * (lifetime > 80 ? lifetime / 80 : 1);
+    int hits = 600 * int'(BUFFER_DEPTH) / lifetime;
+    if (hits > 350) hits = 350;
+    if (hits < 15) hits = 15;
+
+    // Reset, configuration write and read back through capture
+    reset_request = 4;
+    wait_cycles(12);
+    program_config(random_config(), 1'b1);
+    program_config(random_config(), 1'b0);
+
+    // Random traffic with a reader that stalls now and then
+    traffic(base, hits, 60, 4);
+
+    // Region full of matched records while new hits arrive
+    reader_hold = 1'b1;
+    traffic((int'(BUFFER_DEPTH) + 8) * PHASES * 3 + latency * PHASES, 700, 100, 0);
+    wait_cycles(40 * PHASES);
+    reader_hold = 1'b0;
+    traffic(base / 2, hits, 60, 0);
+
+    // Reading blocked for a long time under normal traffic
+    reader_hold = 1'b1;
+    traffic(3000, hits, 60, 0);
+    reader_hold = 1'b0;
+    traffic(base / 2, hits, 60, 2);
+
+    // Clear in mid-traffic, at its full length and then shorter than a ToT,
+    // with pulses that started before it and end after it, so their ToT must
+    // not reach entries that the clear has freed
+    for (int round = 0; round < 3; round++) begin
+      int length = round == 0 ? int'(CLEAR_CROSSINGS * PHASES) : urange(20, 60);
+      for (int k = 0; k < 4; k++) begin
+        pulses.push_back('{pixel: urange(0, REGION_PIXELS - 1), at: cyc + 1, len: urange(60, 140)
+                         });
+      end
+      wait_cycles(30);
+      clear_request = length;
+      traffic(length + 2, 1000, 100, 0);
+      traffic(int'(BUFFER_DEPTH) * PHASES * 2, 1000, 100, 0);
+      traffic(base / 2, hits, 60, 4);
+    end
+    traffic(base / 2, hits, 60, 4);
+
+    // New configuration under traffic
+    fork
+      program_config(random_config(), 1'b1);
+      traffic(600, hits, 60, 2);
+    join
+
+    // Reset in mid-traffic, then configure again
+    reset_request = urange(2, 6);
+    traffic(base / 2, hits, 60, 4);
+    program_config(random_config(), 1'b0);
+    traffic(base, hits, 60, 4);
+
+    drain();
+    finished = 1'b1;
+  endtask
+
+  // Main loop
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("latency=%d", latency)) latency = 32;
+    if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("trig_delay=%d", trig_delay)) trig_delay = urange(0, 4);
+    if (latency < int'(MIN_LATENCY) || latency > int'(MAX_LATENCY)) begin
+      $fatal(1, "latency %0d outside %0d to %0d", latency, MIN_LATENCY, MAX_LATENCY);
+    end
+    for (int p = 0; p < REGION_PIXELS; p++) end_cycle[p] = 0;
+    ctrl = '0;
+    disc = '0;
+    read_slot = '0;
+    grant = 1'b0;
+    cfg_din = 1'b0;
+
+    fork
+      scenario();
+    join_none
+
+    while (!finished) begin
+      @(posedge clk);
+      #1;
+      cyc++;
+      check_outputs();
+      drive_inputs();
+      model_step();
+      if (cyc > WATCHDOG_CYCLES) fail("watchdog: scenario did not finish");
+    end
+
+    // Nothing may be left behind
+    if (allocated_count() != 0) fail($sformatf("%0d records left in the model", allocated_count()));
+    if (dut.u_buffer.free_r != '1) fail("buffer entries left allocated after drain");
+    if (n_records < 20 || n_overflows < 1 || n_matches < 20 || n_expired < 20 || n_hitor < 20 ||
+        n_injects < 1 || n_saturated < 1 || n_req_checks < 1000 || n_second_edges < 1) begin
+      fail($sformatf(
+           "too little activity: records %0d overflows %0d matches %0d expired %0d hitor %0d injects %0d saturated %0d request checks %0d second edges %0d",
+           n_records,
+           n_overflows,
+           n_matches,
+           n_expired,
+           n_hitor,
+           n_injects,
+           n_saturated,
+           n_req_checks,
+           n_second_edges
+           ));
+    end
+    $display(
+        "records %0d overflows %0d matches %0d expired %0d hitor %0d injects %0d saturated %0d second edges %0d",
+        n_records, n_overflows, n_matches, n_expired, n_hitor, n_injects, n_saturated,
+        n_second_edges);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
