@@ -385,8 +385,8 @@ high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
 set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
 frame decoded before the first has fired is ignored.
 
-Every new record also raises one of four hit-OR lines, chosen by its region's
-group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
+Every new record, including one lost to a full buffer, also raises one of four
+hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
 ``j``). With CTRL bit 4 set and SELFTRIG bit ``h`` set, the crossing is marked
 in the trigger map. Bit 0 of SELFTRIG has no effect.
 
@@ -552,6 +552,13 @@ framed stream resumes, and the receiver must find block lock again.
 
 Observation points
 ------------------
+
+The three copies of each TMR register are the registers ``copy0_r``,
+``copy1_r`` and ``copy2_r`` of an instance of ``sgr_tmr_reg`` in
+``u_config``, named after its register: ``u_latency``, ``u_ctrl``,
+``u_service_ratio``, ``u_inj_conf``, ``u_selftrig`` and ``u_pixcfg_ctrl``. An
+upset test deposits a flip into one copy by hierarchical reference (for
+example ``u_config.u_latency.copy1_r``).
 
 The empty-event latency runs from the decode cycle of the trigger frame (the
 cycle after its nibble ``n3``) to the cycle in which the header enters the

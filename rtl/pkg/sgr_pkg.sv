@@ -1,6 +1,9 @@
 // Suttungr-ROC shared constants, types and unit interfaces
 package sgr_pkg;
 
+  // Each unit uses its own share of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // Crossing timing
   localparam int unsigned PHASES = 9;
   localparam int unsigned PHASE_W = 4;
@@ -309,5 +312,7 @@ package sgr_pkg;
                                                      input reg_data_t data);
     return {CTRL_SERVICE, is_reply, 36'd0, addr, 4'd0, data};
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,141 @@
+// Behavioural region for the column testbench. It reads its column and row
+// from the identity code on i_disc, matches triggers against the records that
+// the testbench scripted, and keeps the region's port timing.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module sgr_region
+  import sgr_pkg::*;
+  import tb_column_pkg::*;
+#(
+  parameter int unsigned BUFFER_DEPTH = 12,
+  parameter int unsigned MAX_LATENCY  = 511
+) (
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  matrix_ctrl_t             i_ctrl,
+  input  logic [REGION_PIXELS-1:0] i_disc,
+  output logic [REGION_PIXELS-1:0] o_inject,
+  input  slot_t                    i_read_slot,
+  output logic                     o_req,
+  input  logic                     i_grant,
+  output logic                     o_record_valid,
+  output region_record_t           o_record,
+  output logic                     o_match,
+  output logic                     o_overflow,
+  output logic [HITOR_LINES-1:0]   o_hitor,
+  input  logic                     i_cfg_din,
+  output logic                     o_cfg_dout
+);
+
+  typedef struct {
+    slot_t          slot;
+    region_record_t data;
+  } entry_t;
+
+  entry_t matched_q[$];
+  logic [7:0] req_pipe;
+  logic pulse_pending;
+  stamp_t pulse_stamp;
+  logic [PIXCFG_REGION_BITS-1:0] chain;
+  int unsigned column;
+  int unsigned row;
+  matrix_ctrl_t expected;
+  logic expected_shift;
+  logic head_requests;
+
+  assign column = int'(i_disc[13:7]);
+  assign row = int'(i_disc[6:0]);
+  assign o_inject = ~i_disc;
+  assign o_cfg_dout = chain[PIXCFG_REGION_BITS-1];
+  assign o_req = req_pipe[req_delay-1];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      matched_q.delete();
+      req_pipe <= '0;
+      pulse_pending <= 1'b0;
+      o_record_valid <= 1'b0;
+      o_record <= '0;
+      o_match <= 1'b0;
+      o_overflow <= 1'b0;
+      o_hitor <= '0;
+      chain <= '0;
+    end else begin
+      // Fan-out timing
+      expected = ctrl_history[(cycle - FANOUT_DELAY) % HISTORY_DEPTH];
+      expected_shift = expected.cfg_shift && (expected.cfg_all || int'(expected.cfg_col) == column);
+      if (i_disc[15:14] != 2'b10) begin
+        $error("stub: bad identity code %h at cycle %0d", i_disc, cycle);
+        stub_errors++;
+      end
+      if (i_ctrl.cfg_shift != expected_shift) begin
+        $error("stub col %0d row %0d: cfg_shift %b, expected %b at cycle %0d", column, row,
+               i_ctrl.cfg_shift, expected_shift, cycle);
+        stub_errors++;
+      end
+      if ({i_ctrl.bx_start, i_ctrl.stamp, i_ctrl.bcast, i_ctrl.inject, i_ctrl.clear,
+           i_ctrl.cfg_recirculate, i_ctrl.cfg_load, i_ctrl.cfg_capture}
+          != {expected.bx_start, expected.stamp, expected.bcast, expected.inject, expected.clear,
+              expected.cfg_recirculate, expected.cfg_load, expected.cfg_capture}) begin
+        $error("stub col %0d row %0d: control bundle not %0d cycles behind the matrix input at cycle %0d",
+               column, row, FANOUT_DELAY, cycle);
+        stub_errors++;
+      end
+
+      // Request, settled req_delay cycles after the head or read slot changes
+      head_requests = (matched_q.size() != 0) && (matched_q[0].slot == i_read_slot);
+      req_pipe <= {req_pipe[6:0], head_requests};
+
+      o_match <= 1'b0;
+      o_record_valid <= 1'b0;
+      o_overflow <= 1'b0;
+      o_hitor <= '0;
+
+      if (i_ctrl.cfg_shift) begin
+        chain <= {chain[PIXCFG_REGION_BITS-2:0], i_cfg_din};
+      end
+
+      if (i_ctrl.clear) begin
+        matched_q.delete();
+        pulse_pending <= 1'b0;
+      end else begin
+        // Grant pops the head
+        if (i_grant) begin
+          if (!o_req || !head_requests) begin
+            $error("stub col %0d row %0d: grant without a record of read slot %0d at cycle %0d",
+                   column, row, i_read_slot, cycle);
+            stub_errors++;
+          end
+          if (matched_q.size() != 0) begin
+            o_record_valid <= 1'b1;
+            o_record <= matched_q[0].data;
+            void'(matched_q.pop_front());
+          end
+        end
+
+        // Trigger match
+        if (i_ctrl.bcast.kind == BCAST_TRIGGER) begin
+          if (script_record.exists(region_key(column, row, int'(i_ctrl.bcast.stamp)))) begin
+            matched_q.push_back('{slot: i_ctrl.bcast.slot,
+                                  data: script_record[region_key(column, row, int'(i_ctrl.bcast.stamp))]});
+            script_record.delete(region_key(column, row, int'(i_ctrl.bcast.stamp)));
+            o_match <= 1'b1;
+          end
+        end
+
+        // Overflow and hit-OR, two cycles after the closing marker
+        pulse_pending <= i_ctrl.bx_start;
+        pulse_stamp <= i_ctrl.stamp - 1'b1;
+        if (pulse_pending && script_pulse.exists(region_key(column, row, int'(pulse_stamp)))) begin
+          {o_overflow, o_hitor} <= script_pulse[region_key(column, row, int'(pulse_stamp))];
+          script_pulse.delete(region_key(column, row, int'(pulse_stamp)));
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,580 @@
+// One region column with its readout at the bottom edge. The control bundle
+// is registered at the column base and climbs the column with a register
+// every CTRL_GROUP_ROWS regions, padded so that every region sees it exactly
+// FANOUT_DELAY cycles after the matrix input. The base reads one slot at a
+// time: once the slot's trigger has settled in every region it gathers the
+// request bits, grants one region per cycle against FIFO credits, and the
+// records come back down a merging chain into the column FIFO. Match bits and
+// overflow pulses are counted per segment and summed down the column at a
+// fixed latency.
+module sgr_column
+  import sgr_pkg::*;
+#(
+    parameter int unsigned REGION_ROWS   = 80,
+    parameter int unsigned BUFFER_DEPTH  = 12,
+    parameter int unsigned MAX_LATENCY   = 511,
+    parameter int unsigned COL_INDEX     = 0,
+    parameter int unsigned COUNT_DELAY   = MATCH_COUNT_DELAY,
+    parameter int unsigned SUMMARY_DELAY = 16
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  matrix_ctrl_t                                 i_ctrl,
+    input  logic         [REGION_ROWS*REGION_PIXELS-1:0] i_disc,
+    output logic         [REGION_ROWS*REGION_PIXELS-1:0] o_inject,
+    output logic                                         o_cfg_dout,
+    output logic                                         o_valid,
+    output col_record_t                                  o_record,
+    input  logic                                         i_ready,
+    output slot_ptr_t                                    o_passed,
+    output logic         [              COL_COUNT_W-1:0] o_count,
+    output logic         [              COL_COUNT_W-1:0] o_overflows,
+    output logic         [              HITOR_LINES-1:0] o_hitor
+);
+
+  localparam int unsigned CTRL_GROUP_ROWS = 10;
+  localparam int unsigned CTRL_GROUPS = (REGION_ROWS + CTRL_GROUP_ROWS - 1) / CTRL_GROUP_ROWS;
+  localparam int unsigned SEGMENT_ROWS = 20;
+  localparam int unsigned SEGMENTS = (REGION_ROWS + SEGMENT_ROWS - 1) / SEGMENT_ROWS;
+  localparam int unsigned ARBITER_GROUP_ROWS = 16;
+  localparam int unsigned CTRL_W = $bits(matrix_ctrl_t);
+  localparam int unsigned ROW_INDEX_W = (REGION_ROWS > 1) ? $clog2(REGION_ROWS) : 1;
+
+  // Extra cycles we allow a region beyond its request timing, so a region
+  // that settles o_req a little late still reads correctly.
+  localparam int unsigned REQ_MARGIN = 2;
+
+  // Region request settling, in cycles from the column base
+  localparam int unsigned TRIGGER_SETTLE = FANOUT_DELAY + 1 + REQ_MARGIN + SEGMENTS;
+  localparam int unsigned SLOT_SETTLE = 2 * SEGMENTS + 2 + REQ_MARGIN;
+  localparam int unsigned SETTLE_W = $clog2(SLOT_SETTLE + 1);
+  localparam int unsigned CREDIT_W = $clog2(COL_FIFO_DEPTH + 1);
+
+  // Count and summary alignment
+  localparam int unsigned MATCH_CYCLE = FANOUT_DELAY + 1;
+  localparam int unsigned PULSE_CYCLE = FANOUT_DELAY + 2;
+  localparam int unsigned MATCH_LATENCY = COUNT_DELAY - MATCH_CYCLE;
+  localparam int unsigned PULSE_LATENCY = SUMMARY_DELAY - PULSE_CYCLE;
+
+  localparam int unsigned FIFO_W = SLOT_W + ROW_W + $bits(region_record_t);
+
+  if (CTRL_GROUPS > FANOUT_DELAY || REGION_ROWS > (1 << ROW_W) || COUNT_DELAY <= MATCH_CYCLE
+      || SUMMARY_DELAY <= PULSE_CYCLE + SEGMENTS) begin : g_bad_size
+    $error("sgr_column: %0d rows do not fit the fan-out and count delays", REGION_ROWS);
+  end
+
+  function automatic logic [REGION_ROWS-1:0] segment_mask(input int unsigned segment);
+    logic [REGION_ROWS-1:0] mask;
+    for (int unsigned row = 0; row < REGION_ROWS; row++) begin
+      mask[row] = (row / SEGMENT_ROWS) == segment;
+    end
+    return mask;
+  endfunction
+
+  matrix_ctrl_t base_ctrl_r;
+  logic column_selected;
+  logic clear;
+  logic cfg_return_r;
+  logic [SEGMENTS-1:0] cfg_return_chain_r;
+  matrix_ctrl_t group_ctrl[CTRL_GROUPS];
+
+  logic [REGION_ROWS-1:0] region_req;
+  logic [REGION_ROWS-1:0] region_grant;
+  logic [REGION_ROWS-1:0] region_record_valid;
+  region_record_t region_record[REGION_ROWS];
+  logic [REGION_ROWS-1:0] region_match;
+  logic [REGION_ROWS-1:0] region_overflow;
+  logic [REGION_ROWS-1:0][HITOR_LINES-1:0] region_hitor;
+  logic [REGION_ROWS-1:0] region_cfg_dout;
+
+  logic [SEGMENTS-1:0] up_grant_r;
+  logic [SEGMENTS-1:0][ROW_W-1:0] up_row_r;
+  slot_t [SEGMENTS-1:0] up_slot_r;
+  logic [SEGMENTS-1:0] segment_grant;
+  logic [SEGMENTS-1:0][ROW_W-1:0] segment_row;
+  slot_t [SEGMENTS-1:0] segment_slot;
+  logic [SEGMENTS-1:0] select_valid_r;
+  logic [SEGMENTS-1:0][ROW_W-1:0] select_row_r;
+  slot_t [SEGMENTS-1:0] select_slot_r;
+  logic [SEGMENTS-1:0] down_valid_r;
+  logic [SEGMENTS-1:0][ROW_W-1:0] down_row_r;
+  slot_t [SEGMENTS-1:0] down_slot_r;
+  region_record_t down_record_r[SEGMENTS];
+  logic [SEGMENTS-1:0][REGION_ROWS-1:0] req_chain_r;
+
+  logic base_trigger;
+  logic trigger_settled;
+  slot_ptr_t read_ptr_r;
+  slot_ptr_t matched_ptr_r;
+  slot_ptr_t passed_ptr_r;
+  logic [SETTLE_W-1:0] settle_r;
+  logic granting_r;
+  logic [CREDIT_W-1:0] credit_r;
+  logic [CREDIT_W-1:0] inflight_r;
+  logic settled;
+  logic gather;
+  logic slot_done;
+  logic grant_enable;
+  logic grant;
+  logic [ROW_W-1:0] grant_row;
+  logic arbiter_busy;
+
+  logic push;
+  logic pop;
+  logic fifo_ready;
+  logic [FIFO_W-1:0] fifo_data;
+  logic [$clog2(COL_FIFO_DEPTH):0] fifo_count;
+
+  logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_local;
+  logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_local_r;
+  logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_aligned;
+  logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_chain_r;
+
+  // Column base register
+  assign column_selected = i_ctrl.cfg_all || (i_ctrl.cfg_col == COL_W'(COL_INDEX));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_ctrl_r <= '0;
+    end else begin
+      base_ctrl_r <= i_ctrl;
+      base_ctrl_r.cfg_shift <= i_ctrl.cfg_shift && column_selected;
+      base_ctrl_r.cfg_din <= i_ctrl.cfg_recirculate ? cfg_return_r : i_ctrl.cfg_din;
+    end
+  end
+
+  assign clear = base_ctrl_r.clear;
+
+  // Control spine and group padding
+  for (genvar group = 0; group < CTRL_GROUPS; group++) begin : g_ctrl_group
+    matrix_ctrl_t spine;
+
+    if (group == 0) begin : g_base
+      assign spine = base_ctrl_r;
+    end else begin : g_hop
+      matrix_ctrl_t spine_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          spine_r <= '0;
+        end else begin
+          spine_r <= g_ctrl_group[group-1].spine;
+        end
+      end
+
+      assign spine = spine_r;
+    end
+
+    sgr_column_delay #(
+        .WIDTH (CTRL_W),
+        .STAGES(FANOUT_DELAY - 1 - group)
+    ) u_pad (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (spine),
+        .o_data (group_ctrl[group])
+    );
+  end
+
+  // Regions
+  for (genvar row = 0; row < REGION_ROWS; row++) begin : g_region
+    localparam int unsigned SEGMENT = row / SEGMENT_ROWS;
+    logic cfg_din;
+
+    if (row == 0) begin : g_chain_start
+      assign cfg_din = group_ctrl[0].cfg_din;
+    end else begin : g_chain_link
+      assign cfg_din = region_cfg_dout[row-1];
+    end
+
+    sgr_region #(
+        .BUFFER_DEPTH(BUFFER_DEPTH),
+        .MAX_LATENCY (MAX_LATENCY)
+    ) u_region (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ctrl        (group_ctrl[row/CTRL_GROUP_ROWS]),
+        .i_disc        (i_disc[row*REGION_PIXELS+:REGION_PIXELS]),
+        .o_inject      (o_inject[row*REGION_PIXELS+:REGION_PIXELS]),
+        .i_read_slot   (segment_slot[SEGMENT]),
+        .o_req         (region_req[row]),
+        .i_grant       (region_grant[row]),
+        .o_record_valid(region_record_valid[row]),
+        .o_record      (region_record[row]),
+        .o_match       (region_match[row]),
+        .o_overflow    (region_overflow[row]),
+        .o_hitor       (region_hitor[row]),
+        .i_cfg_din     (cfg_din),
+        .o_cfg_dout    (region_cfg_dout[row])
+    );
+  end
+
+  // Grant and read slot up the column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_grant_r <= '0;
+      up_row_r   <= '0;
+      up_slot_r  <= '0;
+    end else begin
+      up_grant_r[0] <= grant;
+      up_row_r[0]   <= grant_row;
+      up_slot_r[0]  <= read_ptr_r[SLOT_W-1:0];
+      for (int unsigned segment = 1; segment < SEGMENTS; segment++) begin
+        up_grant_r[segment] <= up_grant_r[segment-1];
+        up_row_r[segment]   <= up_row_r[segment-1];
+        up_slot_r[segment]  <= up_slot_r[segment-1];
+      end
+    end
+  end
+
+  // The near segments wait for the far ones, so every record takes the same
+  // round trip and records reach the base in grant order without gaps.
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_up_pad
+    sgr_column_delay #(
+        .WIDTH (1 + ROW_W + SLOT_W),
+        .STAGES(2 * (SEGMENTS - 1 - segment))
+    ) u_pad (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data ({up_grant_r[segment], up_row_r[segment], up_slot_r[segment]}),
+        .o_data ({segment_grant[segment], segment_row[segment], segment_slot[segment]})
+    );
+  end
+
+  // Grant decode per segment
+  always_comb begin
+    region_grant = '0;
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      region_grant |= ((REGION_ROWS)'(segment_grant[segment]) << segment_row[segment])
+          & segment_mask(segment);
+    end
+  end
+
+  // Local record select, in step with the region record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_valid_r <= '0;
+      select_row_r   <= '0;
+      select_slot_r  <= '0;
+    end else begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+        select_valid_r[segment] <= segment_grant[segment] && !clear
+            && (segment_row[segment] >= ROW_W'(segment * SEGMENT_ROWS))
+            && (segment_row[segment] < ROW_W'((segment + 1) * SEGMENT_ROWS));
+        select_row_r[segment] <= segment_row[segment];
+        select_slot_r[segment] <= segment_slot[segment];
+      end
+    end
+  end
+
+  // Records down the column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_valid_r <= '0;
+    end else begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+        if (segment + 1 < SEGMENTS) begin
+          down_valid_r[segment] <= !clear && (select_valid_r[segment] || down_valid_r[segment+1]);
+        end else begin
+          down_valid_r[segment] <= !clear && select_valid_r[segment];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      if (select_valid_r[segment]) begin
+        down_row_r[segment] <= select_row_r[segment];
+        down_slot_r[segment] <= select_slot_r[segment];
+        down_record_r[segment] <= region_record[ROW_INDEX_W'(select_row_r[segment])];
+      end else if (segment + 1 < SEGMENTS && down_valid_r[segment+1]) begin
+        down_row_r[segment] <= down_row_r[segment+1];
+        down_slot_r[segment] <= down_slot_r[segment+1];
+        down_record_r[segment] <= down_record_r[segment+1];
+      end
+    end
+  end
+
+  // Requests down the column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_chain_r <= '0;
+    end else begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+        if (segment + 1 < SEGMENTS) begin
+          req_chain_r[segment] <= (region_req & segment_mask(segment)) | req_chain_r[segment+1];
+        end else begin
+          req_chain_r[segment] <= region_req & segment_mask(segment);
+        end
+      end
+    end
+  end
+
+  // Matched slots as the regions settle them
+  assign base_trigger = (base_ctrl_r.bcast.kind == BCAST_TRIGGER) && !clear;
+
+  sgr_column_delay #(
+      .WIDTH (1),
+      .STAGES(TRIGGER_SETTLE)
+  ) u_trigger_settle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (base_trigger),
+      .o_data (trigger_settled)
+  );
+
+  // Read control
+  assign settled = (settle_r == SETTLE_W'(SLOT_SETTLE));
+  assign gather = !granting_r && settled && (matched_ptr_r != read_ptr_r) && !clear;
+  assign slot_done = granting_r && !arbiter_busy;
+  assign grant_enable = granting_r && (credit_r != '0) && !clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      read_ptr_r <= '0;
+      matched_ptr_r <= '0;
+      passed_ptr_r <= '0;
+      settle_r <= '0;
+      granting_r <= 1'b0;
+      credit_r <= CREDIT_W'(COL_FIFO_DEPTH);
+      inflight_r <= '0;
+    end else begin
+      if (trigger_settled) begin
+        matched_ptr_r <= matched_ptr_r + 1'b1;
+      end
+
+      if (gather) begin
+        granting_r <= 1'b1;
+      end else if (slot_done) begin
+        granting_r <= 1'b0;
+      end
+
+      if (slot_done) begin
+        read_ptr_r <= read_ptr_r + 1'b1;
+        settle_r   <= '0;
+      end else if (!settled) begin
+        settle_r <= settle_r + 1'b1;
+      end
+
+      credit_r   <= credit_r - CREDIT_W'(grant) + CREDIT_W'(pop);
+      inflight_r <= inflight_r + CREDIT_W'(grant) - CREDIT_W'(push);
+
+      if (inflight_r == '0) begin
+        passed_ptr_r <= read_ptr_r;
+      end
+    end
+  end
+
+  assign o_passed = passed_ptr_r;
+
+  sgr_column_arbiter #(
+      .REGION_ROWS(REGION_ROWS),
+      .GROUP_ROWS (ARBITER_GROUP_ROWS)
+  ) u_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (clear),
+      .i_load    (gather),
+      .i_requests(req_chain_r[0]),
+      .i_enable  (grant_enable),
+      .o_busy    (arbiter_busy),
+      .o_grant   (grant),
+      .o_row     (grant_row)
+  );
+
+  // Column FIFO
+  assign push = down_valid_r[0] && !clear;
+  assign pop  = o_valid && i_ready;
+
+  sgr_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(COL_FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(clear),
+      .i_valid(push),
+      .i_data ({down_slot_r[0], down_row_r[0], down_record_r[0]}),
+      .o_ready(fifo_ready),
+      .o_valid(o_valid),
+      .o_data (fifo_data),
+      .i_ready(i_ready),
+      .o_count(fifo_count)
+  );
+
+  always_comb begin
+    o_record = '0;
+    {o_record.slot, o_record.row, o_record.data} = fifo_data;
+    o_record.col = COL_W'(COL_INDEX);
+  end
+
+  // Match count
+  sgr_column_tally #(
+      .REGION_ROWS (REGION_ROWS),
+      .SEGMENT_ROWS(SEGMENT_ROWS),
+      .COUNT_W     (COL_COUNT_W),
+      .LATENCY     (MATCH_LATENCY)
+  ) u_match_tally (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits (region_match),
+      .o_count(o_count)
+  );
+
+  // Overflow count
+  sgr_column_tally #(
+      .REGION_ROWS (REGION_ROWS),
+      .SEGMENT_ROWS(SEGMENT_ROWS),
+      .COUNT_W     (COL_COUNT_W),
+      .LATENCY     (PULSE_LATENCY)
+  ) u_overflow_tally (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits (region_overflow),
+      .o_count(o_overflows)
+  );
+
+  // Hit-OR lines, same timing as the overflow count
+  always_comb begin
+    hitor_local = '0;
+    for (int unsigned row = 0; row < REGION_ROWS; row++) begin
+      hitor_local[row/SEGMENT_ROWS] |= region_hitor[row];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hitor_local_r <= '0;
+    end else begin
+      hitor_local_r <= hitor_local;
+    end
+  end
+
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_hitor
+    sgr_column_delay #(
+        .WIDTH (HITOR_LINES),
+        .STAGES(SEGMENTS - 1 - segment)
+    ) u_align (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_data (hitor_local_r[segment]),
+        .o_data (hitor_aligned[segment])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hitor_chain_r <= '0;
+    end else begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+        if (segment + 1 < SEGMENTS) begin
+          hitor_chain_r[segment] <= hitor_aligned[segment] | hitor_chain_r[segment+1];
+        end else begin
+          hitor_chain_r[segment] <= hitor_aligned[segment];
+        end
+      end
+    end
+  end
+
+  sgr_column_delay #(
+      .WIDTH (HITOR_LINES),
+      .STAGES(PULSE_LATENCY - SEGMENTS - 1)
+  ) u_hitor_pad (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (hitor_chain_r[0]),
+      .o_data (o_hitor)
+  );
+
+  // Configuration chain return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_return_chain_r <= '0;
+      cfg_return_r <= 1'b0;
+    end else begin
+      cfg_return_chain_r[SEGMENTS-1] <= region_cfg_dout[REGION_ROWS-1];
+      for (int unsigned segment = 0; segment + 1 < SEGMENTS; segment++) begin
+        cfg_return_chain_r[segment] <= cfg_return_chain_r[segment+1];
+      end
+      cfg_return_r <= cfg_return_chain_r[0];
+    end
+  end
+
+  assign o_cfg_dout = cfg_return_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [REGION_ROWS-1:0] granted_rows_r;
+  slot_ptr_t seen_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      granted_rows_r <= '0;
+      seen_ptr_r <= '0;
+    end else begin
+      if (gather) begin
+        granted_rows_r <= '0;
+      end else if (grant) begin
+        granted_rows_r[ROW_INDEX_W'(grant_row)] <= 1'b1;
+      end
+      if (base_trigger) begin
+        seen_ptr_r <= seen_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+  a_fifo_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fifo_count != '0);
+  a_credit_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(credit_r) + 32'(inflight_r) + 32'(fifo_count) == COL_FIFO_DEPTH);
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (region_grant & ~region_req) == '0);
+  a_grant_once_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    grant |-> !granted_rows_r[ROW_INDEX_W'(grant_row)]);
+  a_grant_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> 32'(grant_row) < REGION_ROWS);
+  a_trigger_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    base_trigger |-> base_ctrl_r.bcast.slot == seen_ptr_r[SLOT_W-1:0]);
+  a_push_in_read_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |-> SLOT_PTR_W'(down_slot_r[0] - passed_ptr_r[SLOT_W-1:0])
+        <= SLOT_PTR_W'(read_ptr_r - passed_ptr_r));
+  a_passed_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    SLOT_PTR_W'(passed_ptr_r - $past(
+      passed_ptr_r
+  )) <= 1);
+  a_passed_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    SLOT_PTR_W'(read_ptr_r - passed_ptr_r) <= 1);
+  a_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_record
+  ));
+
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_record_check
+    a_one_grant_per_segment :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        region_grant & segment_mask(segment)
+    ));
+
+    a_record_after_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      select_valid_r[segment] |-> region_record_valid[ROW_INDEX_W'(select_row_r[segment])]);
+
+    if (segment + 1 < SEGMENTS) begin : g_merge
+      a_no_merge_collision :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(select_valid_r[segment] && down_valid_r[segment+1]));
+    end
+  end
+`endif
+
+endmodule
