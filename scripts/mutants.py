@@ -148,9 +148,14 @@ def run_one(row):
     with open(target, encoding="utf-8") as handle:
         lines = handle.readlines()
     number = int(row["line"])
+    code = [line.split("//", 1)[0].strip() for line in lines]
+    if number > len(code) or code[number - 1] != row["old"]:
+        # Edits above the line move it; follow it while its text is unique
+        matches = [i + 1 for i, text in enumerate(code) if text == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        number = matches[0]
     original = lines[number - 1]
-    if original.strip().split("//", 1)[0].strip() != row["old"]:
-        return row, "line gone"
     lines[number - 1] = original.replace(row["old"], row["new"], 1)
     with open(target, "w", encoding="utf-8") as handle:
         handle.writelines(lines)

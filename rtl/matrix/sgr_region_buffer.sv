@@ -96,18 +96,18 @@ module sgr_region_buffer
     return (index == index_t'(BUFFER_DEPTH - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  function automatic tot_set_t fired_tot(input tot_set_t tot, input hitmap_t fired);
+  function automatic tot_set_t fired_tot(input tot_set_t counts, input hitmap_t fired);
     tot_set_t result;
     for (int p = 0; p < REGION_PIXELS; p++) begin
-      result[p] = fired[p] ? tot[p] : '0;
+      result[p] = fired[p] ? counts[p] : '0;
     end
     return result;
   endfunction
 
-  function automatic phase_set_t fired_phases(input phase_set_t phase, input hitmap_t fired);
+  function automatic phase_set_t fired_phases(input phase_set_t phases, input hitmap_t fired);
     phase_set_t result;
     for (int p = 0; p < REGION_PIXELS; p++) begin
-      result[p] = fired[p] ? phase[p] : '0;
+      result[p] = fired[p] ? phases[p] : '0;
     end
     return result;
   endfunction
