@@ -39,13 +39,17 @@ lint:
 
 elab:
 	@mkdir -p build
-	@for config in $(CONFIGS); do \
+	@grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
-	  echo "elab $$config"; \
-	  yosys -q -l build/elab.log -p "read_slang --top sgr_top -f $(FILELIST) $$params; \
-	    hierarchy -check -top sgr_top; proc; \
+	  blackbox=""; \
+	  if [ "$$boxes" != "-" ]; then \
+	    blackbox=$$(echo $$boxes | sed 's/\([a-z_]*\)/--blackboxed-module \1/g; s/,/ /g'); \
+	  fi; \
+	  echo "elab $$top $$config $$boxes"; \
+	  yosys -q -l build/elab.log -p "read_slang --top $$top -f $(FILELIST) $$params $$blackbox; \
+	    hierarchy -check -top $$top; proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" ; \
+	    check -assert" < /dev/null; \
 	done
 
 test:

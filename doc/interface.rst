@@ -547,8 +547,10 @@ In PRBS mode each lane sends the PRBS-31 sequence ``x^31 + x^28 + 1`` instead
 of frames, 8 bits a cycle with the first in bit 7. Each bit is the XOR of the
 bits 28 and 31 before it, and the 31 bits before the first one count as ones,
 so the sequence starts with 28 zeros. The generator restarts so when PRBS mode
-is entered, and every lane sends the same sequence. When PRBS mode ends the
-framed stream resumes, and the receiver must find block lock again.
+is entered, and every lane sends the same sequence. Meanwhile the framer sends
+no event word and no reply, and its input FIFO holds up to 8 event words, so
+the event builder stalls behind it. When PRBS mode ends the framed stream
+resumes, and the receiver must find block lock again.
 
 Observation points
 ------------------
