@@ -29,15 +29,17 @@ the specification's rules. A hit is a leading edge, it takes the crossing and
 phase of that cycle, and its ToT counts the phase-0 cycles while the pixel is
 high, saturating at 15. Overlapping pulses on one pixel are one pulse, a
 second leading edge in the crossing of the first makes no hit, masked pixels
-make no hits and nothing counts before crossing 0. It keeps only the pixels
+make no hits and nothing counts before crossing 1. It keeps only the pixels
 that are high and the edges still to come, so a 48 x 40 region matrix at full
 hit rate costs little beside the design.
 
-The model follows the decoder frame by frame (lock search, lock loss, the
-register write sequence and its errors), keeps the base of the reported
-count, the event number, the latency and the oldest valid crossing, and turns
-each trigger into an expected event. Each record of a selected crossing is
-built from the hits of one region in that crossing.
+The model rebuilds the nibble stream of the command link from the frames and
+slip nibbles that the command BFM sent, and runs the decoder over it: the
+lock search at all four alignments, lock loss, the register write sequence
+and its errors. It keeps the base of the reported count, the event number,
+the latency, the oldest valid crossing ``V`` and the PRBS mode, and turns each
+trigger into an expected event. Each record of a selected crossing is built
+from the hits of one region in that crossing.
 
 Bounds
 ~~~~~~
@@ -52,13 +54,22 @@ matched buffer entries are free by then.
   overflow flag must be set. When nothing is missing the flag must be clear.
 * A dropped event is accepted only where 32 earlier data events may still
   hold their slots.
-* Around a clear, events whose header may not have left may be whole, cut
-  short or header-only dropped, and triggers selecting crossings up to the
-  end of the clear are incomplete. Within two crossings of that boundary
-  either outcome is accepted.
-* A latency write is modelled only when no trigger has been sent for 20,000
-  cycles. Lost triggers (a full event queue) are not modelled, and a test
-  that could fill the queue fails in the model.
+* Around a clear, data events whose header may not have left may be whole,
+  cut short or header-only dropped. Triggers selecting crossings older than
+  the clear's ``V`` are incomplete. ``V`` is 16 crossings after the crossing
+  of the clear's decode, and one crossing either way is accepted only where
+  the decode phase leaves it open (phase 0, or phase 7 and 8).
+* A latency write is surely rejected when an earlier event's header arrives
+  more than 300 cycles after the write, and surely accepted when every
+  earlier trigger and header is at least 3,000 cycles older. The model stops
+  with an error in between, so tests keep clear of it. ``V`` after an
+  accepted write is exact to two crossings.
+* Lost triggers are modelled only in PRBS mode, where nothing leaves the
+  lanes. With an empty queue at the start, triggers past the queue's 64
+  entries are lost, and data events past the 32 slots must be dropped. The
+  framer may hold a few events, so the test reads both numbers from the
+  stream within a margin of 8. Elsewhere a test that could
+  fill the event queue fails in the model.
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -70,8 +81,12 @@ must be exact. A data event must carry every certain record of its crossing
 exactly once, with the hitmap, phases and ToT that were driven, and no record
 that was not driven in that crossing. The header's record count must equal
 the records received unless the event may be cut by a clear. Register
-replies are compared in order, by address and value (exact, or within the
-model's range for counters).
+replies are compared in read order, by address and value (exact, or within
+the model's range for counters), except that PIXCFG_DATA replies are
+compared in their own order because later replies may overtake them.
+Counter service frames must rotate through 0x10 to 0x1C starting at 0x10
+after reset. The lost flag must be exact, and an event that the model
+requires to be dropped must be dropped.
 
 Tests
 -----
@@ -108,8 +123,30 @@ clear            Two clears in the middle of traffic, with the outcomes of the C
                  and every later event exact.
 reset            Chip reset in the middle of traffic. Events received before it must be a
                  prefix of the expected stream. A command nibble is placed on the link in the
-                 first cycle after reset, and a pixel rises then and stays high into crossing 0,
+                 first cycle after reset, and a pixel rises then and stays high into crossing 1,
                  which must give no hit. After relock the traffic is checked in full.
+link_errors      Single and double bit errors in trigger, read, write, continuation, clear,
+                 BCR, ECR and sync frames, between good triggers on hits. Every corrupted frame
+                 is checked to be bad in the testbench, and CNT_CMD_ERRORS is read after each
+                 round. Then slips of one and of two nibbles: the decoder must lose lock
+                 (CNT_LOCK_LOSSES, STATUS bit 0), relock after 32 syncs at the new alignment,
+                 and read out the triggers that follow exactly.
+latency_change   An accepted decrease (400 to 100) and increase (100 to 400) of the latency
+                 with nothing in flight, read back, and triggers on both sides of the new
+                 ``V``. Two accepted writes in a row (to 400, then 200), where the second must
+                 not move ``V`` back. A write rejected while 32 events are in flight,
+                 writes of 31 and MAX_LATENCY + 1, STATUS bit 1, its clear by global pulse and
+                 CNT_LATENCY_REJECTS. Traffic at the end confirms the latency in force.
+queue_full       PRBS mode (CTRL bit 2) with the PRBS checked on the lanes, then 104 triggers
+                 on consecutive crossings each selecting one hit. After PRBS mode ends and the
+                 receiver relocks, the queued events must come out in order, the first 32
+                 with data and the rest dropped, the last with the lost flag, and CNT_LOST,
+                 CNT_DROPPED and CNT_TRIGGERS must agree. The framer may take a few events in
+                 before PRBS mode holds it, so up to 8 more than 64 queued and 32 with data
+                 are accepted. Traffic afterwards continues the event numbers.
+stamp_wrap       Latency 511 over 3,200 crossings, with clusters and triggers on the two
+                 crossings each side of every multiple of 512, so selected crossings fall on
+                 both sides of every 9-bit stamp wrap and of the epoch bit.
 ================ ==============================================================================
 
 Configurations
@@ -132,24 +169,108 @@ Every phase 0 to 8, mixed phases   exact_hits, burst
 Record in every address form       exact_hits (same column, next columns, absolute)
 Pattern positions 0 to 3           four_in_frame, empty_latency
 All nine nibble phases             empty_latency
-Latency 32 and 511 (stamp wrap)    exact_hits runs l32 and l511
+Latency 32 and 511                 exact_hits runs l32 and l511
+Both sides of every stamp wrap     stamp_wrap
 BCR flag with triggers             bcr
 ECR between triggers               bcr
-Slot table full (dropped)          burst, if the design's timing fills it
 Region buffer full (overflow)      exact_8x4_d4_l63
 Clear with an event being sent     clear
 Reset in mid-traffic               reset
 Access in the first cycle after    reset
 reset
-Rejected latency write             registers
-Command errors of every kind       registers
+Rejected latency write             registers, latency_change
+Accepted latency increase,         latency_change
+decrease and two in a row
+Command errors of every kind       registers, link_errors
+Single and double bit errors       link_errors
+Lock loss and relock after slips   link_errors
+PRBS mode and relock after it      queue_full
+Event queue full (lost)            queue_full
+Slot table full (dropped)          queue_full, and burst if the timing fills it
 ================================== ==============================================================
 
 Not covered here
 ----------------
 
 The top-level tests do not yet cover injection, the self-trigger, pixel
-configuration, PRBS mode, TMR upsets, strobe errors, lock loss and relock,
-truncation past 1,024 records and lost triggers on a full event queue. The
-model does not model injection, internal triggers or the pixel configuration
-chain.
+configuration, TMR upsets, strobe errors and truncation past 1,024 records.
+The model does not model injection, internal triggers or the pixel
+configuration chain, and checks the position of service frames only through
+the counter rotation.
+
+Calibration and upset tests
+---------------------------
+
+The calibration tests run in their own testbench, ``tb_calib``, which wires
+``sgr_top`` to the same clock model, command BFM, front-end BFM and lane
+receiver as ``tb_top``. The front-end BFM answers every ``o_inject`` pulse
+with a discriminator pulse of a programmed length, so an injected pixel makes
+an ordinary hit with the crossing and phase of the pulse. Expected events come
+from a small model of the configuration chain and of internal triggers
+(``sgr_calib_model``), written from the specification. It takes the hits the
+front-end BFM drove, the trigger frames the command BFM sent and the internal
+triggers the test expects, and gives every event in trigger order with its
+header and records. Records are compared as a set, because their order in an
+event is free.
+
+A chain access keeps STATUS bit 3 set for up to 512 cycles, so the tests wait
+560 cycles after every PIXCFG_DATA access, load and capture, and every test
+ends by reading ``CNT_CMD_ERRORS``, ``CNT_DROPPED`` and ``CNT_LOST_RECORDS``
+as 0. The chain at 4 rows is 136 bits, which is 8.5 words. A configuration is
+therefore written as 9 words with 8 pad bits in front, and a full turn of
+reads takes 17 words (272 bits), after which the chain is back where it was.
+
+======================= ===================================================================
+Test                    What it checks
+======================= ===================================================================
+pixcfg                  A capture after reset gives all-zero chains. A configuration
+                        written into one column, and one written into all columns, read
+                        back word by word over a full turn. After a load, random hits on
+                        every pixel: masked pixels make no hits, the others do. Capture,
+                        reads and writes of the chains during data taking leave the hits
+                        as they were, and a later load makes the new chains active.
+inject_sweep            Injection at all nine phases with delays 4, 5 and two random
+                        ones, each with the auto-trigger. Every enabled pixel that is not
+                        masked is in the internal event (tag 0) of its crossing, with the
+                        programmed phase and the ToT of the response length (9 to 140
+                        cycles). ``o_inject`` is high for exactly one cycle, in the
+                        programmed crossing and phase, on the enabled pixels only, masked
+                        ones included. Also: delay 2 and phase 12 act as 4 and 8, a
+                        second injection frame while one is pending is ignored, an
+                        injection without the auto-trigger gives no event, and an external
+                        trigger on the auto-trigger's crossing gives one event with the
+                        external tag and the internal flag.
+selftrig                Hit-OR groups loaded through the chain, all four in use, with some
+                        masked pixels. Hits in one to three regions on crossings 1 to 5
+                        apart, under two truth tables and with CTRL bit 4 off. Exactly the
+                        crossings whose hit-OR index is enabled give internal events L
+                        crossings later, with that crossing's hits. External triggers on
+                        some self-triggered crossings merge into one event.
+upsets                  A flip of a random bit in each copy of each of the six TMR
+                        registers, in random order, while hits and triggers run, then one
+                        flip in each copy of SELFTRIG. Every register reads its written
+                        value, ``CNT_TMR_CORRECTIONS`` counts one per flip, every event is
+                        exact, and global pulse bit 0 clears the counters.
+monitoring              Counter frames rotate 0x10 to 0x1C, only in service slots, at
+                        logical frames that are multiples of 64 after reset and spaced by
+                        5, 4 (for 3), 17 and 64 after writes, with none at ratio 0. Every
+                        counter but ``CNT_TRIGGERS`` reads 0, which never decreases.
+                        Then 24 reads back to back while eight large events fill the link:
+                        the replies that arrive are in read order with the right values,
+                        and ``CNT_REPLY_DROPS`` counts the rest.
+======================= ===================================================================
+
+The runs are listed in ``dv/tests/calib.runs``. Most are at 4 x 4 regions with
+one lane. The inject sweep also runs at latency 32 and, with pixcfg, at 8 x 4
+regions with two lanes.
+
+To deposit a flip, the test writes one copy (``copy0_r``, ``copy1_r`` or
+``copy2_r``) of the register's ``sgr_tmr_reg`` instance in ``u_config`` by
+hierarchical reference, just after a clock edge. Verilator warns that the
+copy is written by two processes, which is expected. The flips are at least
+50 cycles apart, because the specification counts corrections per register
+and per cycle, and does not say how two registers in one cycle count.
+
+The lane receiver numbers the logical frames it decodes, leaving out
+alignment frames, so that the monitoring test can place each service frame in
+its slot.

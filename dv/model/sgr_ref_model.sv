@@ -18,7 +18,8 @@ package sgr_model_pkg;
   localparam int unsigned V_MARGIN = 2;
   localparam int unsigned STORE_MARGIN = 4;
   localparam int unsigned CLEAR_TTC_CYCLES = 40;
-  localparam int unsigned QUIET_CYCLES = 20000;
+  localparam int unsigned QUIET_CYCLES = 3000;
+  localparam int unsigned FLIGHT_MARGIN = 300;
 
   // Whether an expected record must appear
   typedef enum int {
@@ -44,6 +45,9 @@ package sgr_model_pkg;
     bit may_dropped;
     bit may_incomplete;
     bit may_cut;
+    bit must_dropped;
+    bit lost;
+    bit in_prbs;
     bit clear_window;
     int unsigned latency;
     int unsigned certain_lost;
@@ -65,7 +69,15 @@ package sgr_model_pkg;
   typedef struct {
     longint unsigned decode_cycle;
     longint crossing;
+    longint v_lo;
+    longint v_hi;
   } clear_t;
+
+  // One nibble of the command link as the decoder sees it
+  typedef struct {
+    bit [3:0] value;
+    longint unsigned cycle;
+  } nibble_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -78,11 +90,14 @@ package sgr_model_pkg;
     int unsigned buffer_depth;
     int unsigned n_lanes;
     int unsigned max_latency;
+    int unsigned queue_capacity = EVENT_QUEUE_DEPTH;
+    int unsigned slot_capacity = SLOTS;
 
     // Stimulus of one reset epoch
     longint unsigned crossing0_cycle;
     tb_hit_t hits[$];
     tb_frame_t frames[$];
+    nibble_t slip_nibbles[longint];
 
     // Expected results
     exp_event_t events[$];
@@ -91,6 +106,10 @@ package sgr_model_pkg;
     int unsigned counter_hi[N_COUNTERS];
     bit [15:0] regs[32];
     bit locked;
+    longint unsigned lock_cycles[$];
+    longint unsigned unlock_cycles[$];
+    longint unsigned lost_cycles[$];
+    longint unsigned acted_frames;
     string errors[$];
 
     // Working state
@@ -115,6 +134,7 @@ package sgr_model_pkg;
       this.crossing0_cycle = crossing0_cycle;
       hits.delete();
       frames.delete();
+      slip_nibbles.delete();
       events.delete();
       replies.delete();
       errors.delete();
@@ -160,6 +180,15 @@ package sgr_model_pkg;
       frames.push_back(frame);
     endfunction
 
+    // An extra nibble that the link put between frames
+    function void add_slip_nibble(longint crossing, bit [3:0] value, longint unsigned cycle);
+      nibble_t nibble;
+      if (crossing < 0 || cycle < crossing0_cycle) return;
+      nibble.value = value;
+      nibble.cycle = cycle;
+      slip_nibbles[crossing] = nibble;
+    endfunction
+
     function bit defined_address(int unsigned addr);
       return addr <= 8 || (addr >= 16 && addr <= 28);
     endfunction
@@ -183,7 +212,8 @@ package sgr_model_pkg;
     // and bounds when a slot, queue entry or matched buffer entry can last be
     // held.
     function void compute(longint unsigned rx_header_cycles[$]);
-      int unsigned sync_count = 0;
+      int unsigned sync_count[4];
+      int unsigned lock_alignment = 0;
       int unsigned bad_run = 0;
       int unsigned misaligned_run = 0;
       bit write_open = 0;
@@ -192,39 +222,76 @@ package sgr_model_pkg;
       bit [15:0] write_data = 0;
       longint base = 0;
       int unsigned event_number = 0;
-      longint v_lo = 0;
-      longint v_hi = V_MARGIN;
+      longint v_lo = 1;
+      longint v_hi = 1;
+      bit prbs = 0;
+      int unsigned prbs_first_event = 0;
+      int unsigned prbs_data_events = 0;
+      nibble_t stream[longint];
+      longint last_crossing = -1;
 
       events.delete();
       replies.delete();
       clears.delete();
       latencies.delete();
+      lock_cycles.delete();
+      unlock_cycles.delete();
+      lost_cycles.delete();
+      acted_frames = 0;
       locked = 0;
       cmd_errors = 0;
       lock_losses = 0;
       latency_rejects = 0;
       rejected_sticky = 0;
+      sync_count = '{default: 0};
 
+      // nibble stream as the link carried it, one nibble per crossing
       foreach (frames[n]) begin
-        tb_frame_t frame = frames[n];
-        int first = tb_symbol_value(frame.first);
-        int second = tb_symbol_value(frame.second);
-        bit bad = first < 0 || second < 0 || first >= 28 || (first == 16 && second != 31);
-        bit is_sync = !bad && first == 16;
-        longint c0 = longint'(frame.crossing);
-        longint unsigned decode = frame.decode_cycle;
+        for (int i = 0; i < 4; i++) begin
+          nibble_t nibble;
+          nibble.value = (i < 2) ? frames[n].first[7-4*i-:4] : frames[n].second[7-4*(i-2)-:4];
+          nibble.cycle = frames[n].decode_cycle - 1 - PHASES * (3 - i);
+          stream[longint'(frames[n].crossing) + i] = nibble;
+        end
+      end
+      foreach (slip_nibbles[c]) stream[c] = slip_nibbles[c];
+      foreach (stream[c]) last_crossing = c;
 
-        // lock search
+      for (longint c3 = 3; c3 <= last_crossing; c3++) begin
+        tb_frame_t frame;
+        int first;
+        int second;
+        bit bad;
+        bit is_sync;
+        longint c0 = c3 - 3;
+        longint unsigned decode;
+        int unsigned alignment = int'(c3 % 4);
+        if (!stream.exists(c0) || !stream.exists(c0 + 1) || !stream.exists(c0 + 2) || !stream.exists(c3)) continue;
+        frame.first = {stream[c0].value, stream[c0+1].value};
+        frame.second = {stream[c0+2].value, stream[c3].value};
+        frame.crossing = c0;
+        frame.decode_cycle = stream[c3].cycle + 1;
+        decode = frame.decode_cycle;
+        first = tb_symbol_value(frame.first);
+        second = tb_symbol_value(frame.second);
+        bad = first < 0 || second < 0 || first >= 28 || (first == 16 && second != 31);
+        is_sync = !bad && first == 16;
+
+        // lock search at all four alignments
         if (!locked) begin
-          if (bad) sync_count = 0;
-          else if (is_sync) sync_count++;
-          if (sync_count == SYNC_FRAMES_TO_LOCK) begin
+          if (bad) sync_count[alignment] = 0;
+          else if (is_sync) sync_count[alignment]++;
+          if (sync_count[alignment] == SYNC_FRAMES_TO_LOCK) begin
             locked = 1;
+            lock_alignment = alignment;
             bad_run = 0;
             misaligned_run = 0;
+            lock_cycles.push_back(decode);
           end
           continue;
         end
+        if (alignment != lock_alignment) continue;
+        acted_frames++;
 
         // lock loss
         if (bad) bad_run++;
@@ -239,8 +306,9 @@ package sgr_model_pkg;
           end
           if (bad_run == BAD_FRAMES_TO_UNLOCK || misaligned_run == BAD_FRAMES_TO_UNLOCK) begin
             locked = 0;
-            sync_count = 0;
+            sync_count = '{default: 0};
             lock_losses++;
+            unlock_cycles.push_back(decode);
           end
           continue;
         end
@@ -258,6 +326,14 @@ package sgr_model_pkg;
             if (first[position]) begin
               exp_event_t ev;
               int unsigned latency = latency_at(decode);
+
+              // nothing leaves in PRBS mode, so the event queue fills up
+              if (prbs && events.size() - prbs_first_event >= queue_capacity) begin
+                lost_cycles.push_back(decode);
+                if (events.size() != 0) events[events.size()-1].lost = 1;
+                continue;
+              end
+
               ev.trigger_crossing = c0 + position;
               ev.selected = ev.trigger_crossing - latency;
               ev.decode_cycle = decode;
@@ -267,6 +343,9 @@ package sgr_model_pkg;
               ev.event_num = 7'(event_number);
               ev.internal = 0;
               ev.may_cut = 0;
+              ev.must_dropped = 0;
+              ev.lost = 0;
+              ev.in_prbs = prbs;
               ev.clear_window = 0;
               ev.may_dropped = 0;
               ev.may_incomplete = 0;
@@ -276,19 +355,23 @@ package sgr_model_pkg;
               event_number++;
 
               // oldest valid crossing
-              foreach (clears[k]) begin
-                longint unsigned clear_end = cycle_of(clears[k].crossing + CLEAR_CROSSINGS + V_MARGIN);
-                if (decode >= clears[k].decode_cycle && decode <= clear_end) begin
-                  ev.may_data = 0;
-                end
-              end
               if (ev.selected < v_lo) begin
                 ev.may_incomplete = 1;
                 ev.may_data = 0;
               end else if (ev.selected < v_hi) begin
                 ev.may_incomplete = 1;
               end
-              if (!ev.may_data) ev.may_incomplete = 1;
+
+              // no slot is returned in PRBS mode
+              if (prbs && ev.may_data) begin
+                if (prbs_data_events >= slot_capacity) begin
+                  ev.must_dropped = 1;
+                  ev.may_dropped = 1;
+                  ev.may_data = 0;
+                end
+                if (!ev.may_incomplete) prbs_data_events++;
+                else errors.push_back($sformatf("event %0d in PRBS mode may be incomplete or not", events.size()));
+              end
               events.push_back(ev);
             end
           end
@@ -298,12 +381,18 @@ package sgr_model_pkg;
         end else if (first == 18) begin
           event_number = 0;
         end else if (first == 19) begin
+          // The clear starts up to two cycles after its decode, which can
+          // fall in the next crossing, and the crossing of its first cycle
+          // may or may not count as one that starts after it.
           clear_t clear;
+          int unsigned phase = int'((decode - crossing0_cycle) % PHASES);
           clear.decode_cycle = decode;
           clear.crossing = crossing_of(decode);
+          clear.v_lo = clear.crossing + CLEAR_CROSSINGS - ((phase == 0) ? 1 : 0);
+          clear.v_hi = clear.crossing + CLEAR_CROSSINGS + ((phase >= PHASES - 2) ? 1 : 0);
           clears.push_back(clear);
-          v_lo = clear.crossing + CLEAR_CROSSINGS - 1;
-          v_hi = clear.crossing + CLEAR_CROSSINGS + V_MARGIN + 1;
+          v_lo = clear.v_lo;
+          v_hi = clear.v_hi;
         end else if (first == 20) begin
           write_open = 1;
           write_addr = second;
@@ -339,11 +428,10 @@ package sgr_model_pkg;
           if (first == 23 && second[1]) rejected_sticky = 0;
           if (first == 22) errors.push_back("injection is not modelled");
         end else if (first >= 24 && first <= 27) begin
-          if (!write_open || second[4]) begin
+          if (!write_open) begin
             cmd_errors++;
-            write_open = 0;
-          end else if (first - 24 != write_next) begin
-            // the cut write and the stray continuation are both errors
+          end else if (second[4] || first - 24 != write_next) begin
+            // the cut write and the continuation are both errors
             write_open = 0;
             cmd_errors += 2;
           end else begin
@@ -369,6 +457,16 @@ package sgr_model_pkg;
                 end
               end else if (write_addr != 7) begin
                 regs[write_addr] = write_data & write_mask(write_addr);
+                if (write_addr == 2 && regs[2][2] != prbs) begin
+                  prbs = regs[2][2];
+                  if (prbs) begin
+                    prbs_first_event = events.size();
+                    prbs_data_events = 0;
+                    if (events.size() != 0 && (events.size() > rx_header_cycles.size() ||
+                        rx_header_cycles[events.size()-1] + QUIET_CYCLES > decode))
+                      errors.push_back($sformatf("PRBS mode entered at cycle %0d with events possibly queued", decode));
+                  end
+                end
               end
             end
           end
@@ -387,10 +485,16 @@ package sgr_model_pkg;
       counters_at(NEVER, cmd_errors, lock_losses, latency_rejects);
     endfunction
 
-    // A latency write is modelled only well after the last trigger
+    // A latency write is surely rejected when an earlier event's header
+    // leaves long after it, and surely taken when every earlier event left
+    // long before it. The model does not decide in between.
     function bit in_flight(longint unsigned decode, longint unsigned rx_header_cycles[$]);
       foreach (events[k]) begin
-        if (events[k].decode_cycle + QUIET_CYCLES > decode) begin
+        longint unsigned header = (k < rx_header_cycles.size()) ? rx_header_cycles[k] : NEVER;
+        if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
+      end
+      foreach (events[k]) begin
+        if (rx_header_cycles[k] + QUIET_CYCLES > decode || events[k].decode_cycle + QUIET_CYCLES > decode) begin
           errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, k));
           return 1;
         end
@@ -410,13 +514,14 @@ package sgr_model_pkg;
           if (header >= events[k].decode_cycle) queue_upper++;
         end
         if (events[k].may_data && slots_upper >= SLOTS) events[k].may_dropped = 1;
-        if (queue_upper >= EVENT_QUEUE_DEPTH)
+        if (queue_upper >= EVENT_QUEUE_DEPTH && !events[k].in_prbs)
           errors.push_back($sformatf("event %0d: event queue may be full, lost triggers are not modelled", k));
 
         // clears after the trigger
         foreach (clears[c]) begin
           longint unsigned done = (k + 1 < rx_header_cycles.size()) ? rx_header_cycles[k+1] : NEVER;
-          if (events[k].decode_cycle < clears[c].decode_cycle && done >= clears[c].decode_cycle) begin
+          if (events[k].may_data && events[k].decode_cycle < clears[c].decode_cycle &&
+              done >= clears[c].decode_cycle) begin
             events[k].may_cut = 1;
             events[k].may_dropped = 1;
             if (events[k].decode_cycle + CLEAR_TTC_CYCLES >= clears[c].decode_cycle) events[k].may_incomplete = 1;
@@ -427,7 +532,7 @@ package sgr_model_pkg;
 
     function bit cleared_between(longint older, longint newer);
       foreach (clears[c]) begin
-        if (clears[c].crossing + CLEAR_CROSSINGS + V_MARGIN + 1 >= older && clears[c].crossing - 1 <= newer) return 1;
+        if (clears[c].v_hi >= older && clears[c].crossing - 1 <= newer) return 1;
       end
       return 0;
     endfunction
@@ -435,7 +540,7 @@ package sgr_model_pkg;
     function bit in_clear_window(longint crossing);
       foreach (clears[c]) begin
         if (crossing >= clears[c].crossing - longint'(latency_at(clears[c].decode_cycle)) - D_EXP - 2 &&
-            crossing <= clears[c].crossing + CLEAR_CROSSINGS + V_MARGIN + 1)
+            crossing < clears[c].v_hi)
           return 1;
       end
       return 0;
@@ -541,6 +646,7 @@ package sgr_model_pkg;
         counter_lo[0]++;
         counter_hi[0]++;
         if (events[k].may_dropped) counter_hi[1]++;
+        if (events[k].must_dropped) counter_lo[1]++;
         if (!events[k].may_data && !events[k].may_dropped) counter_lo[3]++;
         if (events[k].may_incomplete) counter_hi[3]++;
         if (events[k].records.size() > MAX_RECORDS) begin
@@ -553,6 +659,11 @@ package sgr_model_pkg;
         if (cycle_of(c + 1) + 20 >= cycle) continue;
         if (lost_record_list[n][1:0] == 2) counter_lo[4]++;
         counter_hi[4]++;
+      end
+      foreach (lost_cycles[n]) begin
+        if (lost_cycles[n] >= cycle) continue;
+        counter_lo[2]++;
+        counter_hi[2]++;
       end
       counter_lo[6] = cmd_errors;
       counter_hi[6] = cmd_errors;

@@ -46,6 +46,11 @@ module sgr_cmd_bfm
   longint unsigned lock_cycle = 0;
   int unsigned frames_sent = 0;
 
+  // Slip nibbles as sent, for the reference model
+  longint slip_crossings[$];
+  bit [3:0] slip_values[$];
+  longint unsigned slip_cycles[$];
+
   // Queues
   tb_frame_t pending[$];
   trigger_request_t requests[$];
@@ -335,6 +340,9 @@ module sgr_cmd_bfm
         last_crossing = i_crossing;
         if (!in_frame && slip_pending != 0) begin
           o_cmd_data = SYNC_BITS[4'(15-4*(slip_sent%NIBBLES))-:4];
+          slip_crossings.push_back(i_crossing);
+          slip_values.push_back(o_cmd_data);
+          slip_cycles.push_back(i_cycle);
           slip_sent++;
           slip_pending--;
         end else begin

@@ -104,7 +104,8 @@ module sgr_fe_bfm
     pulse_count[index]++;
     if (pulse_count[index] != 1) return;
     drive[index] = 1'b1;
-    if (now_crossing < 0 || masked.exists(index)) return;
+    // crossing 0 is never recorded
+    if (now_crossing < 1 || masked.exists(index)) return;
 
     // at most one hit per pixel and crossing, and a second pulse adds no ToT
     if (hit_crossing.exists(index) && hit_crossing[index] == now_crossing) return;

@@ -60,6 +60,10 @@ module sgr_lane_rx
   int unsigned data_frames = 0;
   int unsigned service_frames = 0;
   int unsigned cut_short_events = 0;
+  // Logical frame number of each service frame, counting every frame but
+  // alignment frames from 1 after reset
+  longint unsigned logical_frames = 0;
+  longint unsigned service_numbers[$];
   bit aligned = 1'b0;
   bit block_locked[N_LANES];
   bit prbs_locked[N_LANES];
@@ -457,6 +461,9 @@ module sgr_lane_rx
   // Logical stream
   function automatic void logical_frame(input lane_frame_t frame);
     tb_service_t service;
+    if (!is_align(frame)) begin
+      logical_frames++;
+    end
     if (!header_valid(frame.sync)) begin
       return;
     end
@@ -479,6 +486,7 @@ module sgr_lane_rx
         service.value = frame.payload[15:0];
         service.cycle = frame.cycle;
         services.push_back(service);
+        service_numbers.push_back(logical_frames);
       end
     endcase
   endfunction
@@ -729,6 +737,7 @@ module sgr_lane_rx
         close_event();
       end
       restart_all();
+      logical_frames = 0;
     end else begin
       for (int lane = 0; lane < N_LANES; lane++) begin
         if (prbs_mode) begin

@@ -3,6 +3,10 @@ package sgr_scoreboard_pkg;
   import sgr_tb_pkg::*;
   import sgr_model_pkg::*;
 
+  localparam int unsigned PIXCFG_DATA_ADDR = 7;
+  localparam int unsigned FIRST_COUNTER_ADDR = 16;
+  localparam int unsigned LAST_COUNTER_ADDR = 28;
+
   class sgr_scoreboard;
     string setup;
     int unsigned seed;
@@ -71,8 +75,11 @@ package sgr_scoreboard_pkg;
       if (got.count != exp.count || got.tag != exp.tag || got.event_num != exp.event_num)
         fail(at, $sformatf("%s header expected %s, seen %s", what, header_text(exp.count, exp.tag, exp.event_num),
                            header_text(got.count, got.tag, got.event_num)));
-      if (got.internal != exp.internal || got.lost)
-        fail(at, $sformatf("%s expected internal %0d lost 0, seen %s", what, exp.internal, flags_text(got)));
+      if (got.internal != exp.internal || got.lost != exp.lost)
+        fail(at, $sformatf("%s expected internal %0d lost %0d, seen %s", what, exp.internal, exp.lost,
+                           flags_text(got)));
+      if (exp.must_dropped && !got.dropped)
+        fail(at, $sformatf("%s expected a dropped event (every slot taken), seen %s", what, flags_text(got)));
       if (got.truncated != (exp.records.size() > MAX_RECORDS))
         fail(at, $sformatf("%s truncated flag, expected %0d, seen %s", what, exp.records.size() > MAX_RECORDS,
                            flags_text(got)));
@@ -171,20 +178,38 @@ package sgr_scoreboard_pkg;
       foreach (got[k]) if (k < exp.size()) check_event(k, exp[k], got[k], prefix_only && k == got.size() - 1);
     endfunction
 
+    // Replies in read order, except that PIXCFG_DATA replies may be overtaken
     function void check_replies(exp_reply_t exp[$], tb_service_t got[$]);
-      tb_service_t replies[$];
-      foreach (got[n]) if (got[n].is_reply) replies.push_back(got[n]);
-      if (replies.size() != exp.size())
-        fail(replies.size() > 0 ? replies[replies.size()-1].cycle : 0,
-             $sformatf("expected %0d register replies, received %0d", exp.size(), replies.size()));
-      foreach (replies[n]) begin
-        if (n >= exp.size()) break;
-        if (replies[n].addr != exp[n].addr ||
-            (!exp[n].dont_care && (replies[n].value < exp[n].lo || replies[n].value > exp[n].hi)))
-          fail(replies[n].cycle, $sformatf("reply %0d (read decoded %0d) expected addr %02h value %04h..%04h, seen addr %02h value %04h",
-                                           n, exp[n].decode_cycle, exp[n].addr, exp[n].lo, exp[n].hi,
-                                           replies[n].addr, replies[n].value));
-        replies_checked++;
+      for (int pass = 0; pass < 2; pass++) begin
+        exp_reply_t want[$];
+        tb_service_t seen[$];
+        foreach (exp[n]) if ((exp[n].addr == PIXCFG_DATA_ADDR) == (pass == 1)) want.push_back(exp[n]);
+        foreach (got[n]) if (got[n].is_reply && (got[n].addr == PIXCFG_DATA_ADDR) == (pass == 1)) seen.push_back(got[n]);
+        if (seen.size() != want.size())
+          fail(seen.size() > 0 ? seen[seen.size()-1].cycle : 0,
+               $sformatf("expected %0d register replies%s, received %0d", want.size(),
+                         pass ? " from PIXCFG_DATA" : "", seen.size()));
+        foreach (seen[n]) begin
+          if (n >= want.size()) break;
+          if (seen[n].addr != want[n].addr ||
+              (!want[n].dont_care && (seen[n].value < want[n].lo || seen[n].value > want[n].hi)))
+            fail(seen[n].cycle, $sformatf("reply %0d (read decoded %0d) expected addr %02h value %04h..%04h, seen addr %02h value %04h",
+                                          n, want[n].decode_cycle, want[n].addr, want[n].lo, want[n].hi,
+                                          seen[n].addr, seen[n].value));
+          replies_checked++;
+        end
+      end
+    endfunction
+
+    // Monitoring counters in service frames rotate 0x10 to 0x1C from 0x10
+    function void check_rotation(tb_service_t got[$]);
+      int unsigned next = FIRST_COUNTER_ADDR;
+      foreach (got[n]) begin
+        if (got[n].is_reply) continue;
+        if (got[n].addr != next)
+          fail(got[n].cycle, $sformatf("counter service frame %0d expected address %02h, seen %02h", n, next,
+                                       got[n].addr));
+        next = (got[n].addr == LAST_COUNTER_ADDR) ? FIRST_COUNTER_ADDR : got[n].addr + 1;
       end
     endfunction
 

@@ -7,9 +7,12 @@ int unsigned epoch_first_event = 0;
 int unsigned epoch_first_service = 0;
 int unsigned epoch_first_frame = 0;
 int unsigned epoch_first_hit = 0;
+int unsigned epoch_first_slip = 0;
+bit check_counter_rotation = 1;
 
 sgr_ref_model model = new(REGION_COLS, REGION_ROWS, BUFFER_DEPTH, N_LANES, MAX_LATENCY);
 sgr_scoreboard board;
+sgr_scoreboard board_text = new("", 0);
 
 // Clock and reset
 task automatic tick(int unsigned cycles = 1);
@@ -35,6 +38,7 @@ task automatic chip_reset(int unsigned cycles = 8);
   epoch_first_service = u_rx.services.size();
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
+  epoch_first_slip = u_cmd.slip_crossings.size();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   u_rx.region_cols = REGION_COLS;
@@ -118,6 +122,10 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 6
     if (u_rx.services[n].cycle < until_cycle) services.push_back(u_rx.services[n]);
   end
   foreach (got[n]) header_cycles.push_back(got[n].header_cycle);
+  if ($test$plusargs("dump_events"))
+    foreach (got[n])
+      $display("event %0d: cycle %0d %s %s", n, got[n].header_cycle,
+               board_text.header_text(got[n].count, got[n].tag, got[n].event_num), board_text.flags_text(got[n]));
   for (int n = epoch_first_frame; n < u_cmd.log.size(); n++)
     if (u_cmd.log[n].kind == FR_CLEAR)
       $display("clear decoded in cycle %0d, n0 in crossing %0d", u_cmd.log[n].decode_cycle, u_cmd.log[n].crossing);
@@ -127,6 +135,7 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 6
   board = new(setup, seed);
   board.check_events(model.events, got, prefix_only);
   if (!prefix_only) board.check_replies(model.replies, services);
+  if (!prefix_only && check_counter_rotation) board.check_rotation(services);
   board.summary();
 endtask
 
@@ -134,6 +143,8 @@ task automatic load_model();
   model.reset(epoch_crossing0_cycle);
   for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) model.add_hit(u_fe.hits[n]);
   for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) model.add_frame(u_cmd.log[n]);
+  for (int n = epoch_first_slip; n < u_cmd.slip_crossings.size(); n++)
+    model.add_slip_nibble(u_cmd.slip_crossings[n], u_cmd.slip_values[n], u_cmd.slip_cycles[n]);
 endtask
 
 // Wait until every expected event and reply has arrived, then a little longer
@@ -467,6 +478,7 @@ task automatic test_reset();
   epoch_first_service = u_rx.services.size();
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
+  epoch_first_slip = u_cmd.slip_crossings.size();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   first_event = epoch_first_event;
@@ -490,6 +502,359 @@ task automatic test_reset();
   check_link_clean();
 endtask
 
+
+// Helpers of the error and latency tests
+function automatic longint crossing_at(longint unsigned at);
+  return (longint'(at) - longint'(epoch_crossing0_cycle)) / 9;
+endfunction
+
+function automatic bit frame_is_bad(bit [7:0] first, bit [7:0] second);
+  int first_value = tb_symbol_value(first);
+  int second_value = tb_symbol_value(second);
+  return first_value < 0 || second_value < 0 || first_value >= 28 || (first_value == 16 && second_value != 31);
+endfunction
+
+// A mask of one or two bit errors that the symbol table is sure to catch. Two
+// flips in one symbol are caught only when both go the same way, because a
+// weight-4 byte one swap away can be another valid symbol.
+function automatic bit [15:0] error_mask(bit [15:0] bits, bit two);
+  bit [15:0] mask;
+  int unsigned a;
+  int unsigned b;
+  a = $urandom_range(15);
+  mask = 16'(1) << a;
+  if (!two) return mask;
+  forever begin
+    b = $urandom_range(15);
+    if (b == a) continue;
+    if ((a / 8) != (b / 8) || bits[a] == bits[b]) break;
+  end
+  return mask | (16'(1) << b);
+endfunction
+
+task automatic send_corrupted(bit [7:0] first, bit [7:0] second, bit two);
+  bit [15:0] bits = {first, second};
+  bit [15:0] sent = bits ^ error_mask(bits, two);
+  if (!frame_is_bad(sent[15:8], sent[7:0]))
+    $fatal(1, "FAIL [%s seed %0d]: corrupted frame %04h of %04h is not a bad frame", setup, seed, sent, bits);
+  u_cmd.send_raw(sent[15:8], sent[7:0]);
+endtask
+
+// One cluster in the crossing and a trigger that selects it
+task automatic hit_and_trigger(longint s, int unsigned latency);
+  wait_crossing(s - 3);
+  random_cluster(s);
+  trigger(s + latency);
+endtask
+
+task automatic expect_model(bit condition, string what);
+  if (!condition) $fatal(1, "FAIL [%s seed %0d] cycle %0d: test setup: %s", setup, seed, cycle, what);
+endtask
+
+// Corrupted command symbols, then nibble slips of one and two nibbles
+task automatic test_link_errors();
+  int unsigned latency = 100;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  start = crossing + 8;
+
+  // good triggers beside corrupted trigger and command frames
+  for (int round = 0; round < 24; round++) begin
+    bit two = round % 2;
+    bit [3:0] pattern = 4'($urandom_range(1, 15));
+    hit_and_trigger(start + 30 * round, latency);
+    case (round % 8)
+      0: send_corrupted(tb_symbol(pattern), tb_symbol($urandom_range(15)), two);
+      1: send_corrupted(tb_symbol(pattern), tb_symbol(16 + $urandom_range(15)), two);
+      2: send_corrupted(tb_symbol(21), tb_symbol(1), two);
+      3: begin
+        // a corrupted write frame leaves four continuations without a write
+        send_corrupted(tb_symbol(20), tb_symbol(1), two);
+        for (int i = 0; i < 4; i++) u_cmd.send_raw(tb_symbol(24 + i), tb_symbol(4'h3));
+      end
+      4: begin
+        // a corrupted continuation cuts the write short
+        u_cmd.send_raw(tb_symbol(20), tb_symbol(3));
+        u_cmd.send_raw(tb_symbol(24), tb_symbol(0));
+        send_corrupted(tb_symbol(25), tb_symbol(4'h1), two);
+        u_cmd.send_raw(tb_symbol(26), tb_symbol(0));
+        u_cmd.send_raw(tb_symbol(27), tb_symbol(0));
+      end
+      5: send_corrupted(tb_symbol(19), tb_symbol(0), two);
+      6: send_corrupted(tb_symbol(17), tb_symbol(0), two);
+      default: begin
+        send_corrupted(tb_symbol(18), tb_symbol(0), two);
+        send_corrupted(tb_symbol(16), tb_symbol(31), !two);
+        send_corrupted(tb_symbol(pattern), tb_symbol(5), two);
+      end
+    endcase
+    read_reg(5'h16);
+  end
+  read_reg(5'h03);
+  read_reg(5'h01);
+  wait_crossing(start + 30 * 24 + latency + 20);
+  u_cmd.wait_idle();
+  tick(500);
+
+  // slips of one and two nibbles, each followed by relock and triggers
+  for (int nibbles = 1; nibbles <= 2; nibbles++) begin
+    u_cmd.slip(nibbles);
+    lock_link();
+    tick(400);
+    read_reg(5'h08);
+    read_reg(5'h17);
+    read_reg(5'h16);
+    start = crossing + 8;
+    for (int round = 0; round < 12; round++) hit_and_trigger(start + 13 * round, latency);
+    wait_crossing(start + 13 * 12 + latency + 20);
+    u_cmd.wait_idle();
+    tick(500);
+  end
+  read_counters();
+  drain();
+  check_epoch();
+  expect_model(model.unlock_cycles.size() == 2 && model.lock_cycles.size() == 3,
+               $sformatf("model saw %0d lock losses and %0d locks, expected 2 and 3", model.unlock_cycles.size(),
+                         model.lock_cycles.size()));
+  check_link_clean();
+endtask
+
+// Latency writes: accepted, rejected in flight, out of range, and V after each
+task automatic write_latency_at(int unsigned value, output longint unsigned decode);
+  int unsigned frames_before = u_cmd.log.size();
+  write_reg(5'h01, 16'(value));
+  u_cmd.wait_idle();
+  decode = 0;
+  for (int n = frames_before; n < u_cmd.log.size(); n++)
+    if (u_cmd.log[n].first == tb_symbol(27)) decode = u_cmd.log[n].decode_cycle;
+endtask
+
+task automatic clusters_over(longint first, longint last);
+  for (longint c = first; c <= last; c++) begin
+    wait_crossing(c - 3);
+    if ($urandom_range(2) == 0) random_cluster(c);
+  end
+endtask
+
+// Triggers that select every crossing of [first, last], skipping the model's margin around V
+task automatic triggers_over(longint first, longint last, int unsigned latency, longint v, int unsigned step = 3);
+  for (longint s = first; s <= last; s += step) begin
+    if (s >= v - 3 && s <= v + 3) continue;
+    trigger(s + latency);
+  end
+endtask
+
+task automatic quiet();
+  u_cmd.wait_idle();
+  tick(4000);
+endtask
+
+task automatic test_latency_change();
+  longint unsigned decode;
+  longint t;
+  longint v;
+  chip_reset();
+  lock_link();
+  read_reg(5'h01);
+
+  // accepted decrease 400 to 100, then triggers on hits from before the write
+  fork
+    clusters_over(crossing + 8, crossing + 160);
+    begin
+      wait_crossing(crossing + 120);
+      write_latency_at(100, decode);
+    end
+  join
+  t = crossing_at(decode);
+  read_reg(5'h01);
+  triggers_over(t - 55, t + 40, 100, t - 399);
+  wait_crossing(t + 200);
+  quiet();
+
+  // accepted increase 100 to 400: crossings older than t - 99 are no longer valid
+  fork
+    clusters_over(crossing + 8, crossing + 160);
+    begin
+      wait_crossing(crossing + 150);
+      write_latency_at(400, decode);
+    end
+  join
+  t = crossing_at(decode);
+  v = t - 100 + 1;
+  read_reg(5'h01);
+  triggers_over(t - 140, t + 20, 400, v);
+  wait_crossing(t + 450);
+  quiet();
+
+  // two accepted writes in a row, 100 and then 200: the second leaves V alone
+  write_latency_at(100, decode);
+  quiet();
+  fork
+    clusters_over(crossing + 8, crossing + 200);
+    begin
+      wait_crossing(crossing + 150);
+      write_latency_at(400, decode);
+      t = crossing_at(decode);
+      write_latency_at(200, decode);
+    end
+  join
+  v = t - 100 + 1;
+  read_reg(5'h01);
+  triggers_over(t - 140, t + 40, 200, v);
+  wait_crossing(t + 260);
+  quiet();
+
+  // rejected while events are in flight: a long burst of full events
+  // The trigger frames go out between the write's continuations, so the write
+  // completes while the events are still being read out.
+  t = u_cmd.next_frame_crossing() + 200 + 12;
+  for (longint n = 0; n < 32; n++) trigger(t + n);
+  for (longint s = t - 200; s < t - 200 + 32; s++) begin
+    wait_crossing(s - 3);
+    repeat (3) random_cluster(s);
+  end
+  wait_crossing(t - 14);
+  write_latency_at(300, decode);
+  read_reg(5'h01);
+  read_reg(5'h08);
+  read_reg(5'h1A);
+  wait_crossing(t + 32 + 200);
+  quiet();
+
+  // out of range, then the sticky bit cleared by a global pulse
+  write_reg(5'h01, 16'd31);
+  write_reg(5'h01, 16'(MAX_LATENCY + 1));
+  read_reg(5'h01);
+  read_reg(5'h08);
+  u_cmd.send_gpulse(5'b00010);
+  read_reg(5'h08);
+  read_reg(5'h1A);
+
+  // the latency in force is still 200
+  start_after_quiet(200);
+  read_counters();
+  drain();
+  check_epoch();
+  expect_model(model.latencies.size() == 5 && model.latency_rejects == 3,
+               $sformatf("model accepted %0d latency writes and rejected %0d, expected 5 and 3",
+                         model.latencies.size(), model.latency_rejects));
+  check_link_clean();
+endtask
+
+task automatic start_after_quiet(int unsigned latency);
+  longint start;
+  quiet();
+  start = crossing + 8;
+  random_traffic(start, start + 300, latency, 20, 70, 10);
+  wait_crossing(start + 300 + latency + 20);
+endtask
+
+// The framer may take a few events in before PRBS mode holds it back, which
+// the specification leaves open. We take the number of events queued and of
+// data events from the stream, allow up to PRBS_SLACK above 64 and 32, and
+// check everything else against the model.
+localparam int unsigned PRBS_SLACK = 8;
+
+task automatic measure_prbs_capacity(int unsigned triggers);
+  int unsigned queued = 0;
+  int unsigned data = 0;
+  bit seen_lost = 0;
+  for (int n = epoch_first_event; n < u_rx.events.size() && !seen_lost; n++) begin
+    queued++;
+    if (!u_rx.events[n].dropped && !u_rx.events[n].incomplete) data++;
+    seen_lost = u_rx.events[n].lost;
+  end
+  $display("queue_full: %0d events queued in PRBS mode, %0d of them with data", queued, data);
+  if (!seen_lost || queued < 64 || queued > 64 + PRBS_SLACK || data < 32 || data > 32 + PRBS_SLACK)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected 64 to %0d events queued and 32 to %0d with data in PRBS mode, the last with the lost flag, seen %0d queued (lost flag %0d) and %0d with data",
+           setup, seed, cycle, 64 + PRBS_SLACK, 32 + PRBS_SLACK, queued, seen_lost, data);
+  model.queue_capacity = queued;
+  model.slot_capacity = data;
+endtask
+
+// PRBS mode holds every event back until the queue overflows
+task automatic test_queue_full();
+  int unsigned latency = 100;
+  int unsigned triggers = 64 + 32 + 8;
+  longint t;
+  check_counter_rotation = 0;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  quiet();
+
+  write_reg(5'h02, 16'(N_LANES - 1) | 16'h0004);
+  u_cmd.wait_idle();
+  u_rx.set_prbs(1);
+  tick(200);
+
+  // one hit in each selected crossing, four triggers to a frame
+  t = u_cmd.next_frame_crossing() + latency + 12;
+  t = t - (t - u_cmd.next_frame_crossing()) % 4;
+  for (longint n = 0; n < triggers; n++) u_cmd.trigger_at(longint'(t + n), tag_for(t + n));
+  for (longint n = 0; n < triggers; n++) begin
+    wait_crossing(t - latency + n - 3);
+    u_fe.drive_pulse($urandom_range(REGION_COLS - 1), $urandom_range(REGION_ROWS - 1), $urandom_range(15),
+                     t - latency + n, $urandom_range(8), random_length());
+  end
+  wait_crossing(t + triggers + 40);
+  u_cmd.wait_idle();
+  tick(500);
+  if (u_rx.prbs_bits_checked == 0 || u_rx.prbs_errors != 0)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: PRBS expected clean, seen %0d errors in %0d bits", setup, seed, cycle,
+           u_rx.prbs_errors, u_rx.prbs_bits_checked);
+
+  // back to frames: the receiver relocks and the queue drains
+  write_reg(5'h02, 16'(N_LANES - 1));
+  u_cmd.wait_idle();
+  u_rx.set_prbs(0);
+  tick(3000);
+  drain();
+  quiet();
+  read_counters();
+  start_after_quiet(latency);
+  read_counters();
+  drain();
+  measure_prbs_capacity(triggers);
+  check_epoch();
+  expect_model(model.lost_cycles.size() == triggers - model.queue_capacity, $sformatf("model lost %0d triggers, expected %0d",
+                                                                     model.lost_cycles.size(),
+                                                                     triggers - model.queue_capacity));
+  check_link_clean();
+endtask
+
+// Latency 511 and triggers on both sides of every stamp wrap
+task automatic test_stamp_wrap();
+  int unsigned latency = 511;
+  int unsigned crossings = 3200;
+  longint start;
+  void'($value$plusargs("crossings=%d", crossings));
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  start = crossing + 8;
+  for (longint c = start; c < start + crossings; c++) begin
+    int unsigned offset = int'(c % 512);
+    bit boundary = offset >= 510 || offset <= 1;
+    bit busy = 0;
+    wait_crossing(c - 3);
+    for (int unsigned region = 0; region < REGION_COLS * REGION_ROWS; region++) begin
+      if ($urandom_range(999) < (boundary ? 150 : 6)) begin
+        random_cluster(c);
+        busy = 1;
+      end
+    end
+    if (boundary || (busy && $urandom_range(99) < 50) || $urandom_range(999) < 10) trigger(c + latency);
+  end
+  wait_crossing(start + crossings + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "exact_hits": test_exact_hits();
@@ -500,6 +865,10 @@ task automatic run_test(string name);
     "bcr": test_bcr();
     "clear": test_clear();
     "reset": test_reset();
+    "link_errors": test_link_errors();
+    "latency_change": test_latency_change();
+    "queue_full": test_queue_full();
+    "stamp_wrap": test_stamp_wrap();
     default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
   endcase
 endtask

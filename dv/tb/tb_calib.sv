@@ -1,0 +1,148 @@
+`timescale 1ps / 1ps
+
+// Calibration and upset testbench of Suttungr-ROC
+module tb_calib
+  import sgr_tb_pkg::*;
+  import sgr_calib_model_pkg::*;
+#(
+  parameter int unsigned REGION_COLS = 4,
+  parameter int unsigned REGION_ROWS = 4,
+  parameter int unsigned BUFFER_DEPTH = 12,
+  parameter int unsigned N_LANES = 1,
+  parameter int unsigned MAX_LATENCY = 511
+);
+
+  localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * 16;
+
+  logic rst_n;
+  logic clk;
+  logic bx_strobe;
+  longint unsigned cycle;
+  longint crossing;
+  int unsigned phase;
+
+  logic [3:0] cmd_data;
+  logic cmd_valid;
+
+  logic [PIXELS-1:0] disc;
+  logic [PIXELS-1:0] inject;
+  logic [N_LANES*8-1:0] lane_data;
+
+  // Clock and strobe
+  sgr_pll_model u_pll (
+    .i_rst_n    (rst_n),
+    .o_clk      (clk),
+    .o_bx_strobe(bx_strobe),
+    .o_cycle    (cycle),
+    .o_crossing (crossing),
+    .o_phase    (phase)
+  );
+
+  // Command link
+  sgr_cmd_bfm u_cmd (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_crossing (crossing),
+    .i_phase    (phase),
+    .o_cmd_data (cmd_data),
+    .o_cmd_valid(cmd_valid)
+  );
+
+  // Front ends, answering injection pulses
+  sgr_fe_bfm #(
+    .REGION_COLS(REGION_COLS),
+    .REGION_ROWS(REGION_ROWS)
+  ) u_fe (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_cycle   (cycle),
+    .i_crossing(crossing),
+    .i_phase   (phase),
+    .o_disc    (disc),
+    .i_inject  (inject)
+  );
+
+  sgr_top #(
+    .REGION_COLS (REGION_COLS),
+    .REGION_ROWS (REGION_ROWS),
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .N_LANES     (N_LANES),
+    .MAX_LATENCY (MAX_LATENCY)
+  ) u_dut (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_bx_strobe(bx_strobe),
+    .i_cmd_data (cmd_data),
+    .i_cmd_valid(cmd_valid),
+    .i_disc     (disc),
+    .o_inject   (inject),
+    .o_lane_data(lane_data)
+  );
+
+  // Lane receiver
+  sgr_lane_rx #(
+    .N_LANES(N_LANES)
+  ) u_rx (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_lane_data(lane_data),
+    .i_cycle    (cycle)
+  );
+
+  // Injection pulses seen at the port
+  typedef struct {
+    longint unsigned cycle;
+    longint crossing;
+    int unsigned phase;
+    logic [PIXELS-1:0] pixels;
+  } inject_seen_t;
+
+  inject_seen_t inject_log[$];
+  int unsigned reset_cycles = 0;
+
+  // A reset acts two cycles after it is sampled, so o_inject is checked from the fourth cycle of reset
+  always @(posedge clk) begin
+    #1;
+    reset_cycles = (rst_n === 1'b1) ? 0 : reset_cycles + 1;
+    if (reset_cycles > 3 && inject !== '0)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: o_inject expected low in reset, seen %h", setup, seed, cycle, inject);
+    if (rst_n === 1'b1 && inject !== '0) begin
+      inject_seen_t seen;
+      seen.cycle = cycle;
+      seen.crossing = crossing;
+      seen.phase = phase;
+      seen.pixels = inject;
+      inject_log.push_back(seen);
+    end
+  end
+
+  // Run control
+  string test_name;
+  int unsigned seed = 1;
+  longint unsigned max_cycles = 2000000;
+  string setup;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "inject_sweep";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    setup = $sformatf("%s %0dx%0d depth %0d lanes %0d max latency %0d", test_name, REGION_COLS, REGION_ROWS,
+                      BUFFER_DEPTH, N_LANES, MAX_LATENCY);
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    $display("tb_calib: %s seed %0d", setup, seed);
+    run_test(test_name);
+    $display("PASS");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: watchdog, test did not finish", setup, seed, cycle);
+  end
+
+`include "sgr_calib_tests.svh"
+
+endmodule

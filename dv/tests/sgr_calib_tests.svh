@@ -1,0 +1,966 @@
+// Calibration, pixel configuration, upset and monitoring tests, included in tb_calib
+
+// Epoch bookkeeping since the last chip reset
+longint unsigned crossing0_cycle = 0;
+int unsigned first_event = 0;
+int unsigned first_service = 0;
+int unsigned first_frame = 0;
+int unsigned first_hit = 0;
+int unsigned first_inject = 0;
+int unsigned reply_cursor = 0;
+int unsigned latency = 400;
+bit [15:0] ctrl_value = '0;
+
+sgr_pixcfg_model pixcfg = new(REGION_COLS, REGION_ROWS);
+sgr_calib_events expect_events = new(REGION_COLS, REGION_ROWS);
+
+task automatic fail(string message);
+  $fatal(1, "FAIL [%s seed %0d] cycle %0d: %s", setup, seed, cycle, message);
+endtask
+
+task automatic tick(int unsigned cycles = 1);
+  repeat (cycles) @(posedge clk);
+  #2;
+endtask
+
+task automatic wait_crossing(longint target);
+  while (crossing < target) tick();
+endtask
+
+function automatic longint unsigned cycle_of(longint c, int unsigned p);
+  return crossing0_cycle + 64'(9 * c) + 64'(p);
+endfunction
+
+// Reset and link
+task automatic chip_reset();
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  tick(8);
+  @(posedge clk);
+  #1;
+  rst_n = 1'b1;
+  first_event = u_rx.events.size();
+  first_service = u_rx.services.size();
+  first_frame = u_cmd.log.size();
+  first_hit = u_fe.hits.size();
+  first_inject = inject_log.size();
+  reply_cursor = first_service;
+  pixcfg = new(REGION_COLS, REGION_ROWS);
+  expect_events.reset();
+  u_fe.clear_masks();
+  latency = (MAX_LATENCY < 400) ? MAX_LATENCY : 400;
+  ctrl_value = 16'(N_LANES - 1);
+  while (crossing < 0) tick();
+  crossing0_cycle = cycle - phase;
+  u_rx.region_cols = REGION_COLS;
+  u_rx.region_rows = REGION_ROWS;
+endtask
+
+task automatic lock_link();
+  u_cmd.wait_locked_estimate();
+  tick(40);
+endtask
+
+// Waits for the queued command frames only, so that trigger requests of running traffic do not hold it up
+task automatic settle(int unsigned cycles = 100);
+  while (u_cmd.pending.size() != 0 ||
+         (u_cmd.in_frame && u_cmd.current.kind != FR_SYNC && u_cmd.current.kind != FR_TRIGGER))
+    tick();
+  tick(cycles + 1);
+endtask
+
+// Registers
+task automatic write_reg(bit [4:0] addr, bit [15:0] data);
+  u_cmd.send_write(addr, data);
+endtask
+
+task automatic read_wait(bit [4:0] addr, output bit [15:0] value, input int unsigned timeout = 40000);
+  longint unsigned start = cycle;
+  u_cmd.send_read(addr);
+  forever begin
+    while (reply_cursor < u_rx.services.size()) begin
+      tb_service_t service = u_rx.services[reply_cursor];
+      reply_cursor++;
+      if (service.is_reply) begin
+        if (service.addr != addr)
+          fail($sformatf("reply to a read of 0x%02h expected, seen a reply from 0x%02h", addr, service.addr));
+        value = service.value;
+        return;
+      end
+    end
+    if (cycle - start > timeout) fail($sformatf("no reply to the read of 0x%02h", addr));
+    tick(8);
+  end
+endtask
+
+task automatic read_expect(bit [4:0] addr, bit [15:0] want, string what = "");
+  bit [15:0] value;
+  read_wait(addr, value);
+  if (value != want)
+    fail($sformatf("register 0x%02h%s expected 0x%04h, seen 0x%04h", addr, what, want, value));
+endtask
+
+task automatic set_latency(int unsigned value);
+  write_reg(5'h01, 16'(value));
+  settle();
+  latency = value;
+  read_expect(5'h01, 16'(value));
+endtask
+
+task automatic set_ctrl(bit autotrig, bit selftrig);
+  ctrl_value = 16'(N_LANES - 1) | (16'(autotrig) << 3) | (16'(selftrig) << 4);
+  write_reg(5'h02, ctrl_value);
+  settle(50);
+endtask
+
+// Tag of the frame that will carry crossing t, so that triggers sharing a frame agree
+function automatic bit [3:0] tag_for(longint t);
+  return 4'((u_cmd.frame_crossing_of(t) / 4) % 16);
+endfunction
+
+task automatic trigger(longint t);
+  u_cmd.trigger_at(longint'(t), tag_for(t));
+endtask
+
+// Pixel configuration. An access keeps STATUS bit 3 set for up to 512 cycles,
+// so every access waits that long before the next one.
+localparam int unsigned PIXCFG_WAIT = 560;
+
+task automatic set_pixcfg_column(int unsigned col, bit all_columns);
+  write_reg(5'h06, {8'd0, all_columns, 7'(col)});
+  settle(50);
+endtask
+
+task automatic chain_write_words(int unsigned col, bit all_columns, bit [15:0] words[$]);
+  set_pixcfg_column(col, all_columns);
+  foreach (words[n]) begin
+    write_reg(5'h07, words[n]);
+    pixcfg.write_word(col, all_columns, words[n]);
+    settle(PIXCFG_WAIT);
+  end
+endtask
+
+task automatic chain_write(int unsigned col, bit all_columns, region_config_t layout[]);
+  bit [15:0] words[$];
+  pixcfg.words_for(layout, words);
+  chain_write_words(col, all_columns, words);
+endtask
+
+task automatic chain_read_check(int unsigned col, int unsigned words);
+  set_pixcfg_column(col, 1'b0);
+  for (int n = 0; n < int'(words); n++) begin
+    bit [15:0] value;
+    bit [15:0] want;
+    bit [15:0] known;
+    pixcfg.read_word(col, want, known);
+    if (known != 16'hFFFF) fail($sformatf("test reads column %0d while its chain is unknown", col));
+    read_wait(5'h07, value);
+    if (value != want)
+      fail($sformatf("PIXCFG_DATA read %0d of column %0d expected 0x%04h, seen 0x%04h", n, col, want, value));
+    chain_words_read++;
+    if (value != 0) chain_words_nonzero++;
+    tick(PIXCFG_WAIT);
+  end
+endtask
+
+task automatic apply_masks();
+  for (int x = 0; x < REGION_COLS; x++)
+    for (int y = 0; y < REGION_ROWS; y++)
+      for (int p = 0; p < 16; p++) u_fe.set_mask(x, y, p, pixcfg.masked(x, y, p));
+endtask
+
+task automatic pixcfg_load();
+  u_cmd.send_gpulse(5'b00100);
+  settle(PIXCFG_WAIT);
+  pixcfg.load();
+  apply_masks();
+endtask
+
+task automatic pixcfg_capture();
+  u_cmd.send_gpulse(5'b01000);
+  settle(PIXCFG_WAIT);
+  pixcfg.capture();
+endtask
+
+function automatic void random_config(output region_config_t layout[], input int unsigned mask_percent,
+                                      input int unsigned inject_percent);
+  layout = new[REGION_ROWS];
+  foreach (layout[y]) begin
+    for (int p = 0; p < 16; p++) begin
+      layout[y].mask[p] = $urandom_range(99) < mask_percent;
+      layout[y].inject_enable[p] = $urandom_range(99) < inject_percent;
+    end
+    layout[y].group = 2'($urandom_range(3));
+  end
+endfunction
+
+// Random stimulus
+function automatic int unsigned random_length();
+  case ($urandom_range(9))
+    0: return $urandom_range(1, 8);
+    1: return $urandom_range(120, 150);
+    default: return $urandom_range(9, 100);
+  endcase
+endfunction
+
+int unsigned masked_pulses = 0;
+int unsigned chain_words_read = 0;
+int unsigned chain_words_nonzero = 0;
+
+// One to three pixels of a region in one crossing
+task automatic random_region_hits(int unsigned col, int unsigned row, longint at);
+  int unsigned count = $urandom_range(1, 3);
+  repeat (count) begin
+    int unsigned p = $urandom_range(15);
+    if (pixcfg.masked(col, row, p)) masked_pulses++;
+    u_fe.drive_pulse(col, row, p, at, $urandom_range(8), random_length());
+  end
+endtask
+
+// Hits in every crossing of [first, last), triggers on some crossings with hits and on a few without
+task automatic random_traffic(longint first, longint last, int unsigned region_permille,
+                              int unsigned trigger_percent);
+  for (longint c = first; c < last; c++) begin
+    bit busy = 1'b0;
+    wait_crossing(c - 3);
+    for (int unsigned x = 0; x < REGION_COLS; x++) begin
+      for (int unsigned y = 0; y < REGION_ROWS; y++) begin
+        if ($urandom_range(999) < region_permille) begin
+          random_region_hits(x, y, c);
+          busy = 1'b1;
+        end
+      end
+    end
+    if ((busy && $urandom_range(99) < trigger_percent) || $urandom_range(999) < 5) trigger(c + latency);
+  end
+endtask
+
+// Expected events against the received ones
+task automatic expected_events(output tb_event_t want[$]);
+  tb_frame_t frames[$];
+  tb_hit_t hits[$];
+  for (int n = first_frame; n < u_cmd.log.size(); n++) frames.push_back(u_cmd.log[n]);
+  for (int n = first_hit; n < u_fe.hits.size(); n++) hits.push_back(u_fe.hits[n]);
+  expect_events.add_frames(frames);
+  expect_events.expected(hits, latency, want);
+endtask
+
+task automatic drain(int unsigned timeout = 400000);
+  tb_event_t want[$];
+  longint unsigned start = cycle;
+  u_cmd.wait_idle();
+  while (!u_fe.idle()) tick(9);
+  forever begin
+    expected_events(want);
+    if (u_rx.events.size() - first_event >= want.size()) break;
+    if (cycle - start > timeout)
+      fail($sformatf("expected %0d events, received %0d", want.size(), u_rx.events.size() - first_event));
+    tick(500);
+  end
+  tick(3000);
+  u_rx.flush_open_event();
+endtask
+
+task automatic check_events();
+  tb_event_t want[$];
+  int unsigned received;
+  expected_events(want);
+  received = u_rx.events.size() - first_event;
+  foreach (want[n]) begin
+    string problem;
+    if (n >= int'(received))
+      fail($sformatf("event %0d (trigger at crossing %0d) expected %s, not received", n,
+                     want[n].count + latency, describe_header(want[n])));
+    problem = compare_event(want[n], u_rx.events[first_event+n]);
+    if (problem != "")
+      fail($sformatf("event %0d (trigger at crossing %0d, header received in cycle %0d): %s", n,
+                     want[n].count + latency, u_rx.events[first_event+n].header_cycle, problem));
+  end
+  if (received != want.size())
+    fail($sformatf("expected %0d events, received %0d, the first extra is %s", want.size(), received,
+                   describe_header(u_rx.events[first_event+want.size()])));
+  if (u_rx.errors != 0)
+    fail($sformatf("lane receiver reported %0d errors, last: %s", u_rx.errors, u_rx.last_error));
+  begin
+    int unsigned records = 0;
+    foreach (want[n]) records += want[n].record_count;
+    $display("checked %0d events with %0d records", want.size(), records);
+  end
+endtask
+
+task automatic expect_no_errors();
+  read_expect(5'h16, 16'd0, " (CNT_CMD_ERRORS)");
+  read_expect(5'h11, 16'd0, " (CNT_DROPPED)");
+  read_expect(5'h14, 16'd0, " (CNT_LOST_RECORDS)");
+endtask
+
+// ==== Pixel configuration ====
+
+task automatic test_pixcfg();
+  region_config_t layout[];
+  int unsigned turn;
+  int unsigned home;
+  int unsigned other;
+  longint start;
+
+  chip_reset();
+  lock_link();
+  set_latency(64);
+  turn = pixcfg.words_per_turn();
+  home = $urandom_range(REGION_COLS - 1);
+  other = (home + 1 + $urandom_range(REGION_COLS - 2)) % REGION_COLS;
+
+  // a capture after reset gives every chain the all-zero active configuration
+  pixcfg_capture();
+  chain_read_check(other, turn);
+
+  // one column, read back a whole turn
+  random_config(layout, 25, 30);
+  chain_write(home, 1'b0, layout);
+  chain_read_check(home, turn);
+  chain_read_check(other, 2);
+
+  // every column, then one column its own, then load
+  random_config(layout, 25, 30);
+  chain_write(0, 1'b1, layout);
+  random_config(layout, 40, 30);
+  chain_write(home, 1'b0, layout);
+  chain_read_check(other, turn);
+  pixcfg_load();
+  read_expect(5'h08, 16'h0001, " (STATUS)");
+
+  // masked pixels make no hits
+  start = crossing + 10;
+  random_traffic(start, start + 600, 30, 70);
+  wait_crossing(start + 600 + latency + 20);
+
+  // captures, reads and writes of the chains while hits come in
+  start = crossing + 10;
+  fork
+    random_traffic(start, start + 2400, 30, 70);
+    begin
+      bit [15:0] junk[$];
+      pixcfg_capture();
+      chain_read_check(home, turn);
+      for (int n = 0; n < int'((pixcfg.length + 15) / 16); n++) junk.push_back(16'($urandom));
+      chain_write_words(0, 1'b1, junk);
+      chain_read_check(other, 3);
+    end
+  join
+  wait_crossing(start + 2400 + latency + 20);
+
+  // the chains now hold other bits, which a load makes active
+  while (!u_fe.idle()) tick(9);
+  tick(200);
+  pixcfg_load();
+  start = crossing + 10;
+  random_traffic(start, start + 400, 30, 70);
+  wait_crossing(start + 400 + latency + 20);
+
+  drain();
+  check_events();
+  expect_no_errors();
+  read_expect(5'h08, 16'h0001, " (STATUS)");
+  $display("%0d chain words read, %0d of them non-zero, %0d pulses on masked pixels", chain_words_read,
+           chain_words_nonzero, masked_pulses);
+endtask
+
+// ==== Injection ====
+
+typedef struct {
+  int unsigned delay;
+  int unsigned phase;
+  bit autotrig;
+  int unsigned length;
+} inject_request_t;
+
+typedef struct {
+  longint c3;
+  longint unsigned decode_cycle;
+  longint fire_crossing;
+  int unsigned phase;
+  longint unsigned fire_cycle;
+  bit autotrig;
+  int unsigned length;
+} injection_t;
+
+inject_request_t inject_requests[$];
+bit [15:0] inj_conf_value = 16'h0010;
+
+task automatic set_inj_conf(int unsigned delay, int unsigned phase);
+  inj_conf_value = {4'(phase), 4'd0, 8'(delay)};
+  write_reg(5'h04, inj_conf_value);
+  settle(50);
+endtask
+
+task automatic send_injection(int unsigned length);
+  inject_request_t request;
+  request.delay = (inj_conf_value[7:0] < 4) ? 4 : int'(inj_conf_value[7:0]);
+  request.phase = (inj_conf_value[15:12] > 8) ? 8 : int'(inj_conf_value[15:12]);
+  request.autotrig = ctrl_value[3];
+  request.length = length;
+  inject_requests.push_back(request);
+  u_fe.set_inject_length(length);
+  u_cmd.send_inject();
+endtask
+
+// Injection frames of the link log, paired in order with their requests, and
+// which of them fire
+task automatic injections(output injection_t fired[$]);
+  int unsigned next = 0;
+  longint unsigned last_fire = 0;
+  fired.delete();
+  for (int n = first_frame; n < u_cmd.log.size(); n++) begin
+    injection_t shot;
+    if (u_cmd.log[n].kind != FR_INJECT) continue;
+    if (next >= inject_requests.size()) fail("more injection frames than requests");
+    shot.c3 = longint'(u_cmd.log[n].crossing) + 3;
+    shot.decode_cycle = u_cmd.log[n].decode_cycle;
+    shot.fire_crossing = shot.c3 + longint'(inject_requests[next].delay);
+    shot.phase = inject_requests[next].phase;
+    shot.fire_cycle = cycle_of(shot.fire_crossing, shot.phase);
+    shot.autotrig = inject_requests[next].autotrig;
+    shot.length = inject_requests[next].length;
+    next++;
+    if (shot.decode_cycle == last_fire) fail("an injection frame is decoded in the cycle of the previous firing");
+    if (shot.decode_cycle < last_fire) continue;
+    fired.push_back(shot);
+    last_fire = shot.fire_cycle;
+  end
+endtask
+
+function automatic logic [PIXELS-1:0] enabled_pixels();
+  logic [PIXELS-1:0] pixels = '0;
+  for (int x = 0; x < REGION_COLS; x++)
+    for (int y = 0; y < REGION_ROWS; y++) pixels[16*(x*REGION_ROWS+y)+:16] = pixcfg.active[x][y].inject_enable;
+  return pixels;
+endfunction
+
+task automatic check_inject_port(injection_t fired[$]);
+  logic [PIXELS-1:0] want = enabled_pixels();
+  int unsigned seen = inject_log.size() - first_inject;
+  foreach (fired[n]) begin
+    inject_seen_t got;
+    if (n >= int'(seen))
+      fail($sformatf("injection %0d expected on o_inject in crossing %0d phase %0d (cycle %0d), not seen", n,
+                     fired[n].fire_crossing, fired[n].phase, fired[n].fire_cycle));
+    got = inject_log[first_inject+n];
+    if (got.cycle != fired[n].fire_cycle || got.crossing != fired[n].fire_crossing || got.phase != fired[n].phase)
+      fail($sformatf("injection %0d expected in crossing %0d phase %0d (cycle %0d), seen in crossing %0d phase %0d (cycle %0d)",
+                     n, fired[n].fire_crossing, fired[n].phase, fired[n].fire_cycle, got.crossing, got.phase,
+                     got.cycle));
+    if (got.pixels !== want)
+      fail($sformatf("injection %0d in cycle %0d expected on pixels %h, seen %h", n, got.cycle, want, got.pixels));
+  end
+  if (seen != fired.size())
+    fail($sformatf("expected %0d cycles with o_inject high, seen %0d, the first extra in cycle %0d", fired.size(),
+                   seen, inject_log[first_inject+fired.size()].cycle));
+endtask
+
+// Every injected pixel in the event of its auto-trigger, with the programmed crossing and phase
+task automatic check_injected_events(injection_t fired[$]);
+  foreach (fired[n]) begin
+    bit found = 1'b0;
+    if (!fired[n].autotrig) continue;
+    for (int e = first_event; e < u_rx.events.size(); e++) begin
+      tb_event_t got = u_rx.events[e];
+      if (got.count != 32'(fired[n].fire_crossing)) continue;
+      found = 1'b1;
+      if (!got.internal) fail($sformatf("event of the injection at crossing %0d without the internal flag",
+                                        fired[n].fire_crossing));
+      for (int x = 0; x < REGION_COLS; x++) begin
+        for (int y = 0; y < REGION_ROWS; y++) begin
+          bit [15:0] want = pixcfg.active[x][y].inject_enable & ~pixcfg.active[x][y].mask;
+          bit [15:0] hitmap = '0;
+          foreach (got.records[r]) begin
+            if (got.records[r].col != x || got.records[r].row != y) continue;
+            hitmap = got.records[r].hitmap;
+            for (int p = 0; p < 16; p++) begin
+              if (!hitmap[p]) continue;
+              if (got.records[r].phase[p] != fired[n].phase ||
+                  got.records[r].tot[p] != tot_of(fired[n].phase, fired[n].length))
+                fail($sformatf("injection at crossing %0d phase %0d length %0d: pixel %0d of region %0d/%0d expected phase %0d ToT %0d, seen phase %0d ToT %0d",
+                               fired[n].fire_crossing, fired[n].phase, fired[n].length, p, x, y, fired[n].phase,
+                               tot_of(fired[n].phase, fired[n].length), got.records[r].phase[p],
+                               got.records[r].tot[p]));
+            end
+          end
+          if (hitmap != want)
+            fail($sformatf("injection at crossing %0d: region %0d/%0d expected hitmap %04h, seen %04h",
+                           fired[n].fire_crossing, x, y, want, hitmap));
+        end
+      end
+    end
+    if (!found) fail($sformatf("no event for the injection at crossing %0d", fired[n].fire_crossing));
+  end
+endtask
+
+task automatic wait_fired();
+  injection_t fired[$];
+  settle(20);
+  injections(fired);
+  if (fired.size() != 0) while (cycle <= fired[fired.size()-1].fire_cycle + 9) tick();
+endtask
+
+task automatic test_inject_sweep();
+  region_config_t layout[];
+  injection_t fired[$];
+  int unsigned delays[4];
+  int unsigned lengths[4] = '{18, 9, 60, 140};
+  int unsigned sweep_latency = 100;
+  void'($value$plusargs("latency=%d", sweep_latency));
+  setup = $sformatf("%s latency %0d", setup, sweep_latency);
+
+  chip_reset();
+  lock_link();
+  set_latency(sweep_latency);
+  inject_requests.delete();
+  inj_conf_value = 16'h0010;
+
+  // a few pixels per column, one of them also masked
+  for (int x = 0; x < REGION_COLS; x++) begin
+    random_config(layout, 0, 12);
+    layout[$urandom_range(REGION_ROWS - 1)].inject_enable[$urandom_range(15)] = 1'b1;
+    if (x == 1) begin
+      layout[0].inject_enable[5] = 1'b1;
+      layout[0].mask[5] = 1'b1;
+    end
+    chain_write(x, 1'b0, layout);
+  end
+  pixcfg_load();
+  set_ctrl(1'b1, 1'b0);
+
+  // nine phases, several delays and response lengths
+  for (int unsigned phase_value = 0; phase_value < 9; phase_value++) begin
+    delays = '{4, 5, $urandom_range(6, 40), $urandom_range(41, 255)};
+    for (int d = 0; d < 4; d++) begin
+      set_inj_conf(delays[d], phase_value);
+      send_injection(lengths[(d + phase_value) % 4]);
+      wait_fired();
+    end
+  end
+
+  // out-of-range fields act as 4 and 8
+  set_inj_conf(2, 12);
+  send_injection(30);
+  wait_fired();
+
+  // a second injection frame while one is pending is ignored
+  set_inj_conf(30, 3);
+  send_injection(27);
+  send_injection(27);
+  wait_fired();
+  send_injection(36);
+  wait_fired();
+
+  // with the auto-trigger off, an external trigger reads the injected crossing
+  set_ctrl(1'b0, 1'b0);
+  set_inj_conf(20, 6);
+  send_injection(50);
+  settle(20);
+  injections(fired);
+  trigger(fired[fired.size()-1].fire_crossing + latency);
+  wait_fired();
+
+  // an external trigger on the auto-trigger's crossing makes one event
+  set_ctrl(1'b1, 1'b0);
+  set_inj_conf(24, 2);
+  send_injection(40);
+  settle(20);
+  injections(fired);
+  trigger(fired[fired.size()-1].fire_crossing + latency);
+  wait_fired();
+
+  injections(fired);
+  foreach (fired[n]) if (fired[n].autotrig) expect_events.add_trigger(fired[n].fire_crossing + latency, 1'b0, '0);
+  wait_crossing(fired[fired.size()-1].fire_crossing + latency + 10);
+  drain();
+  check_inject_port(fired);
+  check_events();
+  check_injected_events(fired);
+  if (fired.size() != inject_requests.size() - 1)
+    fail($sformatf("expected %0d of %0d injection frames to fire", inject_requests.size() - 1,
+                   inject_requests.size()));
+  $display("%0d injections fired, one ignored", fired.size());
+  expect_no_errors();
+endtask
+
+// ==== Self-trigger ====
+
+typedef struct {
+  longint first;
+  longint last;
+  bit enable;
+  bit [15:0] table_bits;
+} selftrig_window_t;
+
+selftrig_window_t windows[$];
+
+// Hit-OR index of every crossing with unmasked hits
+task automatic hitor_of(output bit [3:0] lines[longint]);
+  lines.delete();
+  for (int n = first_hit; n < u_fe.hits.size(); n++) begin
+    tb_hit_t hit = u_fe.hits[n];
+    longint c = longint'(hit.crossing);
+    if (!lines.exists(c)) lines[c] = '0;
+    lines[c][pixcfg.active[hit.col][hit.row].group] = 1'b1;
+  end
+endtask
+
+function automatic bit selftrig_fires(bit [3:0] h, longint c);
+  foreach (windows[n])
+    if (c >= windows[n].first && c < windows[n].last) return windows[n].enable && h != 0 && windows[n].table_bits[h];
+  return 1'b0;
+endfunction
+
+// Hits in chosen regions on crossings spaced 1 to 5 apart
+task automatic selftrig_traffic(longint first, longint last, bit [15:0] table_bits, bit enable);
+  selftrig_window_t window;
+  window.first = first;
+  window.last = last;
+  window.enable = enable;
+  window.table_bits = table_bits;
+  windows.push_back(window);
+  for (longint c = first; c < last; c += $urandom_range(1, 5)) begin
+    bit [3:0] h = '0;
+    int unsigned regions = $urandom_range(1, 3);
+    wait_crossing(c - 3);
+    repeat (regions) begin
+      int unsigned x = $urandom_range(REGION_COLS - 1);
+      int unsigned y = $urandom_range(REGION_ROWS - 1);
+      int unsigned p = $urandom_range(15);
+      u_fe.drive_pulse(x, y, p, c, $urandom_range(8), $urandom_range(9, 80));
+      if (!pixcfg.masked(x, y, p)) h[pixcfg.active[x][y].group] = 1'b1;
+    end
+
+    // an external trigger on a self-triggered crossing, or on a crossing of its own
+    if (enable && h != 0 && table_bits[h] && $urandom_range(99) < 25) trigger(c + latency);
+    else if ($urandom_range(99) < 10) trigger(c + latency);
+  end
+endtask
+
+task automatic test_selftrig();
+  region_config_t layout[];
+  bit [3:0] lines[longint];
+  bit [15:0] table_bits;
+  int unsigned internal = 0;
+  longint start;
+  int unsigned selftrig_latency = 64;
+  void'($value$plusargs("latency=%d", selftrig_latency));
+
+  chip_reset();
+  lock_link();
+  set_latency(selftrig_latency);
+  windows.delete();
+
+  // every group in use, a few masked pixels
+  for (int x = 0; x < REGION_COLS; x++) begin
+    random_config(layout, 10, 0);
+    foreach (layout[y]) layout[y].group = 2'((x + y + x / 4) % 4);
+    chain_write(x, 1'b0, layout);
+  end
+  pixcfg_load();
+
+  table_bits = 16'($urandom) | 16'h8000;
+  write_reg(5'h05, table_bits);
+  set_ctrl(1'b0, 1'b1);
+  read_expect(5'h05, table_bits, " (SELFTRIG)");
+  start = crossing + 10;
+  selftrig_traffic(start, start + 600, table_bits, 1'b1);
+
+  // another table
+  wait_crossing(start + 600 + 20);
+  table_bits = ~table_bits | 16'h0002;
+  write_reg(5'h05, table_bits);
+  settle(50);
+  start = crossing + 10;
+  selftrig_traffic(start, start + 600, table_bits, 1'b1);
+
+  // self-trigger off
+  wait_crossing(start + 600 + 20);
+  set_ctrl(1'b0, 1'b0);
+  start = crossing + 10;
+  selftrig_traffic(start, start + 300, table_bits, 1'b0);
+  wait_crossing(start + 300 + latency + 20);
+
+  while (!u_fe.idle()) tick(9);
+  hitor_of(lines);
+  foreach (lines[c]) begin
+    if (selftrig_fires(lines[c], c)) begin
+      expect_events.add_trigger(c + latency, 1'b0, '0);
+      internal++;
+    end
+  end
+  drain();
+  check_events();
+  $display("%0d self-triggers", internal);
+  expect_no_errors();
+endtask
+
+// ==== Upsets ====
+
+// Deposit a flip into one copy, chosen bit modulo the copy's width
+`define SGR_FLIP(copy) \
+  begin \
+    width = $bits(copy); \
+    flipped = bit_choice % width; \
+    copy[flipped] = ~copy[flipped]; \
+  end
+
+task automatic flip_copy(int unsigned reg_index, int unsigned copy_index, int unsigned bit_choice,
+                         output int unsigned flipped);
+  int unsigned width;
+  @(posedge clk);
+  #1;
+  case ({reg_index[2:0], copy_index[1:0]})
+    {3'd0, 2'd0}: `SGR_FLIP(u_dut.u_config.u_latency.copy0_r)
+    {3'd0, 2'd1}: `SGR_FLIP(u_dut.u_config.u_latency.copy1_r)
+    {3'd0, 2'd2}: `SGR_FLIP(u_dut.u_config.u_latency.copy2_r)
+    {3'd1, 2'd0}: `SGR_FLIP(u_dut.u_config.u_ctrl.copy0_r)
+    {3'd1, 2'd1}: `SGR_FLIP(u_dut.u_config.u_ctrl.copy1_r)
+    {3'd1, 2'd2}: `SGR_FLIP(u_dut.u_config.u_ctrl.copy2_r)
+    {3'd2, 2'd0}: `SGR_FLIP(u_dut.u_config.u_service_ratio.copy0_r)
+    {3'd2, 2'd1}: `SGR_FLIP(u_dut.u_config.u_service_ratio.copy1_r)
+    {3'd2, 2'd2}: `SGR_FLIP(u_dut.u_config.u_service_ratio.copy2_r)
+    {3'd3, 2'd0}: `SGR_FLIP(u_dut.u_config.u_inj_conf.copy0_r)
+    {3'd3, 2'd1}: `SGR_FLIP(u_dut.u_config.u_inj_conf.copy1_r)
+    {3'd3, 2'd2}: `SGR_FLIP(u_dut.u_config.u_inj_conf.copy2_r)
+    {3'd4, 2'd0}: `SGR_FLIP(u_dut.u_config.u_selftrig.copy0_r)
+    {3'd4, 2'd1}: `SGR_FLIP(u_dut.u_config.u_selftrig.copy1_r)
+    {3'd4, 2'd2}: `SGR_FLIP(u_dut.u_config.u_selftrig.copy2_r)
+    {3'd5, 2'd0}: `SGR_FLIP(u_dut.u_config.u_pixcfg_ctrl.copy0_r)
+    {3'd5, 2'd1}: `SGR_FLIP(u_dut.u_config.u_pixcfg_ctrl.copy1_r)
+    {3'd5, 2'd2}: `SGR_FLIP(u_dut.u_config.u_pixcfg_ctrl.copy2_r)
+    default: fail("no such TMR copy");
+  endcase
+endtask
+
+`undef SGR_FLIP
+
+task automatic test_upsets();
+  localparam int unsigned REGISTERS = 6;
+  bit [4:0] addresses[REGISTERS] = '{5'h01, 5'h02, 5'h03, 5'h04, 5'h05, 5'h06};
+  string names[REGISTERS] = '{"LATENCY", "CTRL", "SERVICE_RATIO", "INJ_CONF", "SELFTRIG", "PIXCFG_CTRL"};
+  bit [15:0] values[REGISTERS];
+  int unsigned order[$];
+  int unsigned flips = 0;
+  longint start;
+
+  chip_reset();
+  lock_link();
+  set_latency(80);
+  values = '{16'd80, 16'(N_LANES - 1), 16'd48, 16'h500C, 16'($urandom), 16'h0082};
+  for (int r = 1; r < REGISTERS; r++) write_reg(addresses[r], values[r]);
+  settle();
+  for (int r = 0; r < REGISTERS; r++) read_expect(addresses[r], values[r], {" (", names[r], ")"});
+
+  // every copy of every register once, in random order, while hits and triggers run
+  for (int n = 0; n < 3 * REGISTERS; n++) order.push_back(n);
+  order.shuffle();
+  start = crossing + 10;
+  fork
+    random_traffic(start, start + 1600, 25, 70);
+    begin
+      foreach (order[n]) begin
+        int unsigned flipped;
+        wait_crossing(start + 40 + 80 * n + $urandom_range(30));
+        flip_copy(order[n] / 3, order[n] % 3, $urandom, flipped);
+        $display("cycle %0d: flipped bit %0d of %s copy %0d", cycle, flipped, names[order[n]/3], order[n] % 3);
+        flips++;
+      end
+    end
+  join
+  wait_crossing(start + 1600 + latency + 20);
+
+  for (int r = 0; r < REGISTERS; r++) read_expect(addresses[r], values[r], {" (", names[r], ") after upsets"});
+  read_expect(5'h18, 16'(flips), " (CNT_TMR_CORRECTIONS)");
+
+  // one flip in each copy of one register, a few cycles apart
+  for (int n = 0; n < 3; n++) begin
+    int unsigned flipped;
+    flip_copy(4, n, $urandom, flipped);
+    flips++;
+    tick(50);
+  end
+  settle(200);
+  read_expect(5'h05, values[4], " (SELFTRIG) after flips in all copies");
+  read_expect(5'h18, 16'(flips), " (CNT_TMR_CORRECTIONS)");
+
+  drain();
+  check_events();
+  expect_no_errors();
+
+  // global pulse bit 0 clears the counters
+  u_cmd.send_gpulse(5'b00001);
+  settle(200);
+  read_expect(5'h18, 16'd0, " (CNT_TMR_CORRECTIONS) after the counter clear");
+  read_expect(5'h10, 16'd0, " (CNT_TRIGGERS) after the counter clear");
+  for (int r = 0; r < REGISTERS; r++) read_expect(addresses[r], values[r], {" (", names[r], ") after the clear"});
+endtask
+
+// ==== Monitoring ====
+
+// Counter frames rotate through 0x10 to 0x1C and sit only in service slots,
+// spaced by the ratio in force. Frames received within a margin after a ratio
+// change are checked for rotation only, because the framer may already run
+// at the new ratio while earlier frames are still on the link.
+typedef struct {
+  longint unsigned change_cycle;
+  int unsigned ratio;
+} ratio_window_t;
+
+localparam longint unsigned RATIO_MARGIN = 600;
+
+task automatic check_service_slots(ratio_window_t ratios[$], int unsigned expected_counters_min);
+  int unsigned next_addr = 16;
+  int unsigned counters = 0;
+  longint unsigned previous_number = 0;
+  bit have_previous = 1'b0;
+  bit [15:0] triggers_seen = '0;
+  for (int n = first_service; n < u_rx.services.size(); n++) begin
+    tb_service_t service = u_rx.services[n];
+    longint unsigned number = u_rx.service_numbers[n];
+    int unsigned window = 0;
+    int unsigned ratio;
+    if (service.is_reply) continue;
+    foreach (ratios[w]) if (service.cycle >= ratios[w].change_cycle) window = w;
+    ratio = (ratios[window].ratio != 0 && ratios[window].ratio < 4) ? 4 : ratios[window].ratio;
+    if (service.addr != next_addr)
+      fail($sformatf("counter frame %0d (cycle %0d) expected address 0x%02h, seen 0x%02h", counters, service.cycle,
+                     next_addr, service.addr));
+    next_addr = (next_addr == 28) ? 16 : next_addr + 1;
+    if (service.addr == 5'h10) begin
+      if (service.value < triggers_seen)
+        fail($sformatf("CNT_TRIGGERS in service frames went from %0d down to %0d", triggers_seen, service.value));
+      triggers_seen = service.value;
+    end else if (service.value != 0) begin
+      fail($sformatf("counter 0x%02h in the service frame of cycle %0d expected 0, seen %0d", service.addr,
+                     service.cycle, service.value));
+    end
+    counters++;
+    if (window != 0 && service.cycle < ratios[window].change_cycle + RATIO_MARGIN) begin
+      have_previous = 1'b0;
+      continue;
+    end
+    if (ratio == 0) fail($sformatf("counter frame in cycle %0d with SERVICE_RATIO 0", service.cycle));
+    if (window == 0 && number % ratio != 0)
+      fail($sformatf("counter frame in cycle %0d is logical frame %0d, expected a multiple of %0d", service.cycle,
+                     number, ratio));
+    if (have_previous && number - previous_number != ratio)
+      fail($sformatf("counter frames in logical frames %0d and %0d, expected %0d apart (SERVICE_RATIO %0d)",
+                     previous_number, number, ratio, ratios[window].ratio));
+    previous_number = number;
+    have_previous = 1'b1;
+  end
+  if (counters < expected_counters_min)
+    fail($sformatf("expected at least %0d counter frames, seen %0d", expected_counters_min, counters));
+  $display("%0d counter frames in rotation", counters);
+endtask
+
+task automatic test_monitoring();
+  ratio_window_t ratios[$];
+  ratio_window_t window;
+  int unsigned settings[4] = '{5, 3, 0, 17};
+  bit [4:0] addresses[$];
+  bit [15:0] values[32];
+  int unsigned issued;
+  int unsigned kept = 0;
+  int unsigned cursor = 0;
+  bit [15:0] drops;
+  longint s0;
+
+  chip_reset();
+  lock_link();
+  set_latency(64);
+
+  // service frames at the reset ratio of 64 with light traffic, then other ratios
+  window.change_cycle = 0;
+  window.ratio = 64;
+  ratios.push_back(window);
+  fork
+    random_traffic(crossing + 10, crossing + 1400, 8, 60);
+    begin
+      tick(9000);
+      foreach (settings[n]) begin
+        write_reg(5'h03, 16'(settings[n]));
+        settle(0);
+        window.change_cycle = cycle;
+        window.ratio = settings[n];
+        ratios.push_back(window);
+        tick(2500);
+      end
+    end
+  join
+  write_reg(5'h03, 16'd64);
+  settle(0);
+  window.change_cycle = cycle;
+  window.ratio = 64;
+  ratios.push_back(window);
+  drain();
+  check_events();
+  check_service_slots(ratios, 20);
+
+  // reads back to back while events fill the link
+  values[0] = 16'h5347;
+  values[1] = 16'(latency);
+  values[2] = ctrl_value;
+  values[3] = 16'd64;
+  values[4] = 16'h0010;
+  values[5] = 16'($urandom);
+  values[6] = 16'h0003;
+  write_reg(5'h05, values[5]);
+  write_reg(5'h06, values[6]);
+  settle();
+  reply_cursor = u_rx.services.size();
+  first_service = reply_cursor;
+  s0 = crossing + 20;
+  for (int k = 0; k < 8; k++) begin
+    wait_crossing(s0 + 8 * k - 3);
+    for (int x = 0; x < REGION_COLS; x++) begin
+      for (int y = 0; y < REGION_ROWS; y++) begin
+        for (int p = 0; p < 16; p++) u_fe.drive_pulse(x, y, p, s0 + 8 * k, $urandom_range(8), $urandom_range(9, 60));
+      end
+    end
+    trigger(s0 + 8 * k + latency);
+  end
+  wait_crossing(s0 + 60 + latency);
+  for (int n = 0; n < 24; n++) addresses.push_back(5'(n % 7));
+  foreach (addresses[n]) u_cmd.send_read(addresses[n]);
+  issued = addresses.size();
+  drain();
+  check_events();
+
+  // kept replies come in read order with the right values
+  for (int n = first_service; n < u_rx.services.size(); n++) begin
+    tb_service_t service = u_rx.services[n];
+    if (!service.is_reply) continue;
+    while (cursor < issued && addresses[cursor] != service.addr) cursor++;
+    if (cursor == issued)
+      fail($sformatf("reply %0d from 0x%02h (cycle %0d) is out of read order", kept, service.addr, service.cycle));
+    if (service.value != values[service.addr])
+      fail($sformatf("reply from 0x%02h expected 0x%04h, seen 0x%04h", service.addr, values[service.addr],
+                     service.value));
+    cursor++;
+    kept++;
+  end
+  reply_cursor = u_rx.services.size();
+  read_wait(5'h1C, drops);
+  $display("%0d reads, %0d replies kept, %0d dropped", issued, kept, drops);
+  if (kept < 8) fail($sformatf("expected at least the 8 replies the FIFO holds, seen %0d", kept));
+  if (drops == 0) fail("expected dropped reads under event traffic, CNT_REPLY_DROPS is 0");
+  if (kept + drops != issued)
+    fail($sformatf("CNT_REPLY_DROPS expected %0d (%0d reads, %0d replies), seen %0d", issued - kept, issued, kept,
+                   drops));
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "pixcfg": test_pixcfg();
+    "inject_sweep": test_inject_sweep();
+    "selftrig": test_selftrig();
+    "upsets": test_upsets();
+    "monitoring": test_monitoring();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
