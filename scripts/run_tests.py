@@ -43,9 +43,13 @@ def suites():
         runs = os.path.join(folder, "runs")
         if os.path.isfile(runs):
             found.append((unit, f"tb_{unit}", os.path.join(folder, "files.f"), runs))
-    top_runs = os.path.join(ROOT, "dv", "tests", "top.runs")
-    if os.path.isfile(top_runs):
-        found.append(("top", "tb_top", os.path.join(ROOT, "dv", "tb", "files.f"), top_runs))
+    test_root = os.path.join(ROOT, "dv", "tests")
+    for runs in sorted(os.listdir(test_root)):
+        if runs.endswith(".runs"):
+            suite = runs[:-len(".runs")]
+            own = os.path.join(test_root, f"{suite}.f")
+            filelist = own if os.path.isfile(own) else os.path.join(ROOT, "dv", "tb", "files.f")
+            found.append((suite, f"tb_{suite}", filelist, os.path.join(test_root, runs)))
     return found
 
 
