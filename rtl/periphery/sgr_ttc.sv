@@ -657,6 +657,11 @@ module sgr_ttc
     o_event_valid && !i_event_ready |=> o_event_valid && $stable(
       o_event
   ) || clear_r);
+  // V trails the count by at most the expiry window, so a long run never
+  // makes every selected crossing look older than V
+  a_oldest_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    started_r |-> (now - oldest_r + bx_t'(4)) <= bx_t'(MAX_LATENCY + D_EXP + 8));
   a_accept_xor_reject :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_latency_wr_accept && o_latency_wr_reject));
