@@ -59,9 +59,9 @@ def build(suite, top, filelist, overrides):
     cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", mdir,
                                              "-f", filelist] + overrides
     start = time.time()
+    os.makedirs(mdir, exist_ok=True)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
     log = os.path.join(BUILD, f"{suite}_{key}.build.log")
-    os.makedirs(BUILD, exist_ok=True)
     with open(log, "w", encoding="utf-8") as handle:
         handle.write(result.stdout + result.stderr)
     binary = os.path.join(mdir, f"V{top}")
