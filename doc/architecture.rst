@@ -2,163 +2,814 @@ Suttungr-ROC architecture
 =========================
 
 The block has two halves. The matrix holds ``REGION_COLS`` columns of
-``REGION_ROWS`` regions, and each column has its own readout at the bottom
-edge. The periphery holds the command decoder, crossing timing, trigger control
-(TTC), injection and self-trigger, configuration, event builder, hit encoder
-and output framer. The halves talk through three narrow paths: the matrix
-control bundle (broadcast bus, crossing marker, injection strobe, clear and
-pixel configuration) that reaches every region through a fixed pipeline, the
-per-column counts and summaries, and the column FIFOs that the event builder
-drains.
+``REGION_ROWS`` regions of 4 x 4 pixels, and each column has a readout at
+the bottom edge. The periphery holds the crossing timing, the command
+decoder, trigger control (TTC), injection and self-trigger, configuration and
+monitoring, the event builder, the hit encoder and the output framer. All
+units run on ``i_clk`` at 360 MHz, and a crossing is nine cycles long.
+
+The halves talk through three narrow paths:
+
+#. The matrix control bundle (``matrix_ctrl_t``) goes from the periphery to
+   every region through a fixed pipeline. It carries the broadcast bus, the
+   crossing marker and its stamp, the injection strobe, clear and the pixel
+   configuration controls.
+#. The returns come back from the columns at fixed latencies. They are the
+   match count of each trigger item, the slot pointer that the column has
+   passed, the per-crossing summary (lost records and hit-OR lines) and the
+   top bit of each configuration chain.
+#. The column FIFOs hold the records, which the event builder drains.
 
 ::
 
-  i_cmd -> decoder -> TTC ---- matrix control fan-out ----> regions -> column readouts
-                       ^  ^                                     |            | FIFOs, counts
-           config <----+  +---- injection / self-trigger <------+ summary    v
-              |                                                event builder -> hit encoder -> framer -> o_lane_data
-              +------------- register replies, counters ------------------------------------^
+   periphery                                              :  matrix
+                                                          :
+   i_bx_strobe -> timing                                  :
+                     |                                    :
+   i_cmd_data --> decoder --> TTC ===(1) control bundle ======> column bases
+                     |        ^  ^                        :       | spine
+                     v        |  |                        :       v
+                  config -----+  +-- injection <=(2) summary ===  regions
+                     |  ^                                 :       | grants up
+                     |  +======(2) chain top bits ============    | records down
+                     |                                    :       v
+                     |        event builder <=(2) counts, passed = readouts
+                     |             |        <=(3) records ======= FIFOs
+                     |             v                      :
+                     |        hit encoder                 :
+                     |             |                      :
+                     +- replies -> framer -> o_lane_data  :
 
-This page describes the units and the timing contracts between them. What is
-seen at the ports is in the interface specification.
+A hit is recorded in its region when its crossing ends and waits there. When a
+trigger frame is decoded, the TTC turns each trigger into a broadcast item
+that reaches all regions eight cycles later, and the regions holding a record
+of the selected crossing tag it with the trigger's slot and report a match
+bit. The match bits are counted on their way back, so the event builder knows
+the record count before any record is read and sends the header first. The
+column readouts then read the tagged records in slot order into their FIFOs,
+the builder merges them, the hit encoder packs them into 64-bit words and the
+framer sends them.
 
-Unit contracts
---------------
+What is seen at the ports and in the registers is specified in the
+*Suttungr-ROC interface specification*. This document describes how the
+logic does it and the timing contracts between the units, which the unit
+testbenches check.
 
-Every handshake between units is valid/ready: a transfer happens in a cycle
+Conventions
+-----------
+
+Every handshake between units is valid/ready. A transfer happens in a cycle
 with both high, and a raised valid holds its data until the transfer. Pulses
-are one cycle long. All units take the synchronized reset from
-``sgr_reset_sync``.
+are one cycle long. A cycle offset such as ``m + 1`` counts rising edges of
+``i_clk``. *Port cycle* is a cycle as seen at the chip ports, and *the matrix
+input* is the ``i_ctrl`` port of ``sgr_matrix``, which the TTC, injection and
+configuration drive from registers. All units take the synchronized reset
+from ``sgr_reset_sync``.
 
-Timing
-~~~~~~
+Control state is reset. Storage that is qualified by a valid bit (FIFO
+entries, region entries, encoder data stages) is not, and nothing relies on
+its initial value.
 
-``sgr_timing`` registers ``i_bx_strobe`` once. Its output ``o_timing`` in
-cycle ``m`` describes port cycle ``m - 1``: ``running`` once crossing 0 has
-started, ``bx_start`` when that port cycle is phase 0, its phase and its 32-bit
-crossing count ``bx``. The stamp of a crossing is ``bx[9:0]``. A strobe that
-arrives when the free-running phase is not 8 realigns the phase and raises
-``o_strobe_error``, and so does a phase-8 cycle followed by no strobe.
+Pixel region front end
+----------------------
 
-Command decoder
-~~~~~~~~~~~~~~~
+A region (``sgr_region``) holds 16 pixels. The discriminators pass a
+two-flop synchronizer (``sgr_sync``) into the front end
+(``sgr_region_front``). The front end keeps a local phase counter, which the
+crossing marker restarts at 0 and which stops at 8 if no marker comes, and
+the stamp of the current crossing, which it takes from the marker.
 
-The decoder registers the nibble once, so the registered nibble and
-``i_timing`` describe the same port cycle. The decode cycle of a frame is the
-cycle after its ``n3`` at the port. In the cycle after that, ``o_frame_valid``
-and ``o_frame`` carry the frame: ``bx`` is the crossing of ``n0``, and the
-trigger pattern, tag, BCR, ECR, clear and injection fields are set only for a
-good frame of that kind. ``o_frame_valid`` is high once per frame period while
-locked, for bad frames too. ``o_reg_cmd`` pulses ``wr_valid`` or ``rd_valid``
-in the same cycle as ``o_frame_valid`` of the frame that completes the command.
+A leading edge is a synchronized sample that is high after a low one, on a
+pixel that is not masked. The front end records the phase of the edge and
+starts the pixel's ToT at 1 if the edge falls on phase 0 and at 0 otherwise.
+Each later phase-0 cycle with the pixel still high adds one. When the count
+reaches 15 the pixel stops counting and stays quiet until it has been low. A
+second edge of a pixel in the crossing of its first edge is dropped, so the
+record keeps the first pulse's phase and ToT.
 
-Trigger control
-~~~~~~~~~~~~~~~
+At each crossing marker the edges collected during the crossing that ends are
+handed to the buffer as one record (``o_close``), with the stamp of that
+crossing. The ToT counts go along as they stand, without the step of the
+marker cycle. Pixels whose pulse is still high at the marker are flagged
+(``o_continue``), and the buffer lets them write their final ToT later. A
+pulse ends (``o_done``) in the first cycle its pixel is low, or when it
+saturates.
 
-``sgr_ttc`` takes ``o_frame`` and merges the four crossings' internal triggers
-from its map. It handles the frame's triggers in the next four cycles at most,
-one per cycle, so a trigger leaves on the broadcast bus at a fixed delay from
-the frame, plus its position among the frame's triggers. Triggers take
-priority on the bus, one expiry per crossing fills another cycle, and sweep
-expiries use what is left.
+Before the first marker after reset no edge counts, and the sample taken at
+that marker becomes the edge history. The TTC sends the first marker for
+crossing 1, so crossing 0 is never recorded and a pixel that is high when
+crossing 1 starts fires only after it has been low.
 
-The matrix crossing marker is sent ahead of time: ``o_bx_start`` at the matrix
-input in cycle ``m`` means that port cycle ``m + FANOUT_DELAY -
-DISC_SYNC_STAGES`` is phase 0 of the crossing whose stamp is ``o_stamp``.
+The region also holds its pixel configuration. The 34-bit chain segment
+``{group, inject_enable, mask}`` shifts on ``cfg_shift`` with ``i_cfg_din``
+at the bottom, and its top bit is ``o_cfg_dout``. A load copies the chain
+into the active configuration, and a capture copies the active configuration
+back into the chain. In one cycle a capture wins over a shift, and a load
+takes the chain as it was before that cycle's shift. The active
+configuration changes in the cycle after the load, so an edge or an
+injection strobe in the load cycle still uses the old values. The
+injection strobe is registered once and drives ``o_inject`` on the pixels
+whose enable is set, whatever their mask. Each record formed, including one
+that is lost to a full buffer, pulses the hit-OR line of the region's group.
 
-The latency write handshake: the configuration raises ``o_latency_wr_valid``
-for one cycle with the new value, and the TTC answers with one pulse of
-``o_latency_wr_accept`` or ``o_latency_wr_reject`` within two cycles. The
-configuration writes its TMR register only on accept, and the TTC sees the new
-``i_latency`` from the cycle after. The TTC notes the change crossing for
-``V`` and starts the expiry sweep after a decrease.
-
-``o_event`` leaves the 64-entry event queue in trigger order. A data event is
-queued in the same cycle as its trigger item goes on the bus. The event
-builder returns each slot with ``i_slot_release_valid`` when the event has been
-sent, in slot order. ``o_clear`` is high for the 16 crossings of a clear and is
-placed on the matrix control bundle and given to the event builder.
-
-Injection and self-trigger
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``sgr_inject`` drives the matrix injection strobe ``FANOUT_DELAY + 1`` cycles
-before the port cycle of the injection, because the region registers
-``o_inject``. It marks crossings in the TTC's trigger map through
-``o_int_trig_valid`` and ``o_int_trig_stamp``, at most one per cycle.
-
-Configuration
-~~~~~~~~~~~~~
-
-``sgr_config`` holds the registers, the TMR copies and the counters, answers
-register reads through ``o_reply_valid`` (the reply FIFO is in the framer) and
-drives the pixel configuration controls of the matrix bundle. A pixel
-configuration shift is a one-cycle ``o_cfg_shift`` pulse, at most one every
-``PIXCFG_READ_PERIOD`` cycles. ``i_cfg_dout[x]`` is the bit at the top of
-column ``x``'s chain, valid 24 cycles after a shift entered the matrix and
-stable until the next shift. With ``o_cfg_recirculate`` set, the column feeds
-that bit back into its bottom at the shift instead of ``o_cfg_din``.
-
-Matrix
-~~~~~~
-
-Everything on the matrix control bundle reaches every region exactly
-``FANOUT_DELAY`` (8) cycles after it enters ``sgr_matrix``. The column base
-gates ``cfg_shift`` with its column selection before it goes up the column.
-
-Region contract (``sgr_region``), in cycles as the region sees them:
+Region contract, in cycles as the region sees them:
 
 * ``i_disc`` passes the two-flop synchronizer inside the region, so the
   synchronized sample in region cycle ``m`` is port cycle ``m - 2``. The
   crossing marker seen in cycle ``m`` makes port cycle ``m - 2`` phase 0.
+* ``i_ctrl.inject`` in cycle ``m`` gives ``o_inject`` in cycle ``m + 1`` on
+  enabled pixels.
+* ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses two cycles after
+  the crossing marker that ends the crossing they describe.
+* Row 0 of a chain takes ``i_cfg_din``, which the column base has already
+  replaced with the returned top bit when ``cfg_recirculate`` is set. Regions
+  use ``i_cfg_din``, not ``i_ctrl.cfg_din``.
+
+Region buffer and matcher
+-------------------------
+
+The buffer (``sgr_region_buffer``) has ``BUFFER_DEPTH`` entries, a free set,
+a matched set and a match-order list. An entry stores the stamp, the hitmap,
+and a phase and a ToT for each of the 16 pixels (fields of pixels that did
+not fire read as zero). It keeps only the stamp bits that tell apart the
+crossings an entry can live through, plus the epoch bit above them, which is
+``clog2(MAX_LATENCY + 1) + 1`` bits (10 at 511, 7 at 63).
+
+A closing crossing takes the first free entry. The allocation looks at the
+free set as it stands at the start of the marker cycle, so an entry freed by
+an expiry or a grant in that same cycle is available from the next crossing.
+If no entry is free the record is lost and ``o_overflow`` pulses. Each pixel
+whose pulse is still running keeps a pointer to the entry and writes its
+final ToT there when the pulse ends.
+
+Broadcast items are compared with the occupied, unmatched entries only in the
+cycle they arrive:
+
+* A trigger item with a matching stamp marks the entry matched, stores the
+  item's slot and appends the entry to the match-order list. At most one
+  entry can match, because a region forms one record per crossing.
+* An expiry item frees the matching entries.
+* Matched entries ignore both and wait for readout.
+
+Triggers are broadcast in slot order, so the list is also in slot order. Its
+head requests readout (``o_req``) when its slot is the column's read slot
+(``i_read_slot``). A grant frees the head and returns its record in the next
+cycle. A trigger and an expiry cannot arrive in the same cycle, because
+the bus carries one item per cycle.
+
+Clear (``i_ctrl.clear``) frees all entries, empties the list, drops the ToT
+pointers so that pulses ending later write nothing, and drops the edges
+collected for the current crossing. Edges after clear falls form a record at
+the end of that crossing, with its stamp. Broadcast items are ignored while
+clear is high. A grant in a clear cycle still returns its record in the next
+cycle, and the column drops it.
+
+Region contract for the buffer ports:
+
 * A trigger item in cycle ``m`` gives ``o_match`` in cycle ``m + 1``, high
   when an unmatched entry with that stamp was matched.
 * ``o_req`` is registered and reflects whether the oldest matched entry has
   slot ``i_read_slot``. It is valid from the second cycle after either changes.
+  As built, a match shows two cycles after the trigger item and a change of
+  ``i_read_slot`` one cycle after it. ``o_req`` is low in the cycle after a
+  clear cycle or a grant.
 * ``i_grant`` in cycle ``m`` (only while ``o_req`` is high) gives
   ``o_record_valid`` and ``o_record`` in cycle ``m + 1`` and frees the entry.
-* ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses two cycles after
-  the crossing marker that ends the crossing they describe.
-* ``i_ctrl.inject`` in cycle ``m`` gives ``o_inject`` in cycle ``m + 1`` on
-  enabled pixels.
 * ``i_ctrl.clear`` frees every entry and forgets every pending pulse.
 
-Column contract (``sgr_column``): the match bits of a trigger item that
+The final ToT of a hit is written at most 16 crossings after the hit, and the
+latency is at least 32, so a record is not read while its ToT can still
+change.
+
+Column readout and matrix fan-out
+---------------------------------
+
+Fan-out
+~~~~~~~
+
+Each column (``sgr_column``) registers the control bundle at its base.
+The base gates ``cfg_shift`` with the column selection (``cfg_all`` or
+``cfg_col``) and, when ``cfg_recirculate`` is set, replaces ``cfg_din`` with
+the returned top bit of its chain. From the base the bundle climbs a spine
+with one register every 10 regions, and each group of 10 rows gets a delay
+line that pads it to the same total. Everything on the matrix control bundle
+reaches every region exactly ``FANOUT_DELAY`` (8) cycles after it enters
+``sgr_matrix``. Eight groups of 10 rows fit, which is why 80 rows is the
+largest column.
+
+Reading a slot
+~~~~~~~~~~~~~~
+
+The readout splits the column into segments of 20 rows (``SEGMENTS`` is 4 at
+80 rows). It reads one slot at a time in slot order, up to the newest
+matched slot, in these steps:
+
+#. A trigger item at the base is counted into ``matched_ptr`` after
+   ``FANOUT_DELAY + 1 + REQ_MARGIN + SEGMENTS`` cycles (15 at 80 rows), when
+   the ``o_req`` of all its regions has settled and come down the column.
+#. After the read pointer moves to a new slot, the base waits
+   ``2 SEGMENTS + 2 + REQ_MARGIN`` cycles (12 at 80 rows) for the read slot to
+   climb the column and the requests to come back.
+#. If a matched slot is waiting, the base gathers the request bits into the
+   arbiter (``sgr_column_arbiter``).
+#. The arbiter grants one region per cycle, lowest row first, as long as the
+   column has credit (free FIFO entries less records in flight).
+#. When the arbiter has no request left, the slot is done and the read
+   pointer moves on.
+
+``REQ_MARGIN`` is 2. The column allows a region two cycles more than the
+region contract to settle ``o_req``, and the column testbench runs its
+region stub both at the contract timing and two cycles late.
+
+The arbiter keeps the requests in groups of 16 rows with a registered
+candidate per group. A grant takes the candidate of the lowest busy group,
+and only that group looks for its next candidate, so the loop holds one
+small find-first. Grants and the read slot climb with one register per
+segment, and the near segments are padded so that all grants have the same
+round trip. The records come down a merging chain with one register per
+segment. At 80 rows a record reaches the FIFO 9 cycles after its grant, and
+records of one slot arrive one per cycle in grant order, so they leave the
+FIFO in increasing row order.
+
+For example, a slot with records in rows 3, 17 and 64 at 80 rows is
+gathered, granted in three consecutive cycles (rows 3, 17, 64), and pushed
+into the FIFO 9 to 11 cycles after the first grant. An empty slot costs 14
+cycles from the previous slot's end, and each further record one cycle.
+
+``o_col_passed`` is the read pointer (slot plus wrap bit), copied whenever no
+grant is in flight. All records of the slots below it are in the column FIFO.
+
+Counts and summaries
+~~~~~~~~~~~~~~~~~~~~
+
+Match bits and overflow pulses are counted by ``sgr_column_tally``. Each
+segment counts its rows next to them, and the segment counts run down the
+column through an accumulating chain, padded to a fixed latency. The hit-OR
+lines run down the same way as ORs.
+
+=================================== ====== =====================================
+Signal                              Cycles Note
+=================================== ====== =====================================
+trigger item at the regions         8      ``FANOUT_DELAY``
+``o_match`` of the regions          9
+``o_col_count``, ``o_count_valid``  20     ``MATCH_COUNT_DELAY``
+marker at the regions               8
+``o_overflow``, ``o_hitor``         10     of the crossing the marker closes
+column overflow count and hit-OR    16
+``o_summary`` of the matrix         20     for the crossing before the marker
+=================================== ====== =====================================
+
+Cycles are counted from the item's or marker's cycle at the matrix input.
+
+Column contract (``sgr_column``). The match bits of a trigger item that
 entered the matrix in cycle ``m`` are counted into ``o_col_count`` in cycle
 ``m + MATCH_COUNT_DELAY``, with ``o_count_valid``. The column reads one slot at
 a time in slot order, up to the newest matched slot, and ``o_col_passed`` is
 the slot pointer (slot plus wrap bit) below which every record is in the
-column FIFO. Records leave the FIFO in slot order. The matrix adds the column
-summaries into ``o_summary`` once per crossing.
+column FIFO. Records leave the FIFO in slot order. ``o_count_valid`` is the
+matrix input's trigger bit delayed by ``MATCH_COUNT_DELAY``.
 
-Event builder, hit encoder and framer
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The matrix (``sgr_matrix``) adds the column overflow counts through a
+pipelined adder tree (``sgr_column_sum``) and ORs the hit-OR lines, once per
+crossing. The summary for crossing ``c`` leaves 20 cycles after the marker of
+crossing ``c + 1`` entered the matrix, because that marker closes crossing
+``c``. Its stamp is therefore the marker's stamp minus one.
 
-The event builder sums the column counts (each data event's sum arrives in
-slot order), takes events from the queue in order, and sends each as one
-``ENC_HEADER`` item, its ``ENC_RECORD`` items and one ``ENC_END`` item. The hit
-encoder turns them into link words: a header word with ``control`` set, then
-the packed record words, padded at ``ENC_END``. The framer schedules link
-words, replies, service, alignment and idle frames, scrambles and gears them
-onto the lanes.
+The top bit of each chain comes back down the column with one register per
+segment and one at the base. ``o_cfg_dout[x]`` follows a shift
+``FANOUT_DELAY + 2 + SEGMENTS`` cycles after the shift entered the matrix (14
+at 80 rows), well inside the 24 cycles of the configuration contract.
+
+Clear
+~~~~~
+
+The column base sees clear one cycle after the matrix input. While it is
+high, the read control returns to slot 0 with full credit, the arbiter and
+the FIFO are flushed and no trigger is counted. Grants already on their way
+up are not recalled, and the records they produce are dropped at the base.
+
+Crossing timing
+---------------
+
+``sgr_timing`` registers ``i_bx_strobe`` once. Its output ``o_timing`` in
+cycle ``m`` describes port cycle ``m - 1``. It carries ``running`` once
+crossing 0 has started, ``bx_start`` when that port cycle is phase 0, its phase
+and its 32-bit crossing count ``bx``. The stamp of a crossing is ``bx[9:0]``.
+
+The phase counter runs freely and the strobe realigns it. A strobe in a
+port cycle that does not follow phase 8 starts a new crossing at once, and a
+phase-8 cycle with no strobe after it also starts a new crossing. Both raise
+``o_strobe_error`` in the cycle whose ``o_timing`` describes that port cycle,
+and the count advances by one either way. The first strobe after reset starts
+crossing 0 and is not an error.
+
+Command decoder
+---------------
+
+The decoder (``sgr_cmd_decoder``) registers the nibble once, so the registered
+nibble and ``i_timing`` describe the same port cycle. Each nibble taken while
+``running`` closes a 16-bit frame at one of four alignments, and both symbols
+are looked up in the constant table (``sgr_symbol_pkg``) in the same cycle.
+
+While unlocked, each alignment counts good sync frames, and a bad frame at
+that alignment clears its count. Other good frames leave it as it is. The
+first alignment to reach 32 locks. The 32nd sync frame itself gives no
+``o_frame_valid``, and the next frame at that alignment is the first one acted
+on. While locked, a bad frame adds to a count of consecutive bad frames and a
+frame whose first symbol decodes to 31 adds to a slip count that only a good
+sync frame resets. Either count reaching 8 drops the lock, and the search
+starts again on all four alignments. A frame whose first value is 31 is also
+bad, so in a stream of sync frames a two-nibble slip brings both counts to 8
+on the same frame, and one loss is counted. ``o_locked`` follows the lock
+state two cycles after the decode cycle, so the frame that loses lock still
+comes with ``o_locked`` high and ``o_lock_loss`` pulses with its
+``o_frame_valid``.
+
+Register writes are assembled from their continuation frames. Trigger, sync
+and no-op frames pass an open write, the expected continuation extends it, and
+anything else cuts it short. A cut costs one command error and the cutting
+frame is then handled as if no write were open, so a bad frame or a wrong
+continuation that cuts a write costs two errors, and a write frame that cuts
+a write opens a new one. Two errors from one frame leave as ``o_cmd_error``
+pulses in two consecutive cycles, the first with the frame's
+``o_frame_valid``.
+
+Decoder contract:
+
+* The decode cycle of a frame is the cycle after its ``n3`` at the port. In the
+  cycle after that, ``o_frame_valid`` and ``o_frame`` carry the frame. ``bx`` is
+  the crossing of ``n0``, and the trigger pattern, tag, BCR, ECR, clear and
+  injection fields are set only for a good frame of that kind.
+* ``o_frame_valid`` is high once per frame period while locked, for bad frames
+  too.
+* ``o_reg_cmd`` pulses ``wr_valid`` or ``rd_valid``, and ``o_gpulse_valid``
+  pulses, in the same cycle as ``o_frame_valid`` of the frame that completes
+  the command. A write carries its address and 16 data bits.
+
+Trigger control
+---------------
+
+The TTC (``sgr_ttc``) owns the broadcast bus, the slot ring of 32 slots, the
+64-entry event queue (``sgr_ttc_queue``), the trigger map and overflow
+history (``sgr_ttc_maps``), the expiry pointer, the oldest valid crossing
+``V`` and the clear sequence.
+
+Pipeline
+~~~~~~~~
+
+Each frame's four crossings become one trigger group. The TTC merges the
+four crossings' internal triggers from its map, and handles the frame's
+triggers in the next four cycles at most, one per cycle.
+
+========== ==============================================================
+Cycle      Stage
+========== ==============================================================
+``f``      ``i_frame_valid``. The frame fields, ``bx`` and the selected
+           crossing ``bx - L`` are registered.
+``f + 1``  Stage 1. The trigger map and the overflow history are read at
+           the four selected stamps. Internal bits merge with the external
+           pattern, and the reported counts, stamps and ``older than V``
+           bits are formed. A BCR applies here, ahead of the group.
+``f + 2``  Stage 2. The lowest pending position is decided as lost,
+           queued, incomplete, dropped or given a slot. The entry is pushed
+           and the trigger item is registered onto the bus.
+``f + 3``  ``o_bcast`` and ``o_event_valid`` of the first trigger.
+========== ==============================================================
+
+The ``k``-th trigger of a frame, in position order and counting internal
+ones, leaves in cycle ``f + 3 + k``, for all positions and strobe phases.
+Stage 2 has a waiting register, so a second group can queue behind one that
+is still draining. A data event is queued in the same cycle as its trigger
+item goes on the bus. Only data events put an item on the bus.
+
+For example, a frame with pattern ``1011`` (crossings ``c0``, ``c0 + 1`` and
+``c0 + 3``) and ``o_frame_valid`` in cycle ``f`` puts the items of
+``c0 - L``, ``c0 + 1 - L`` and ``c0 + 3 - L`` on the bus in cycles ``f + 3``,
+``f + 4`` and ``f + 5``, with consecutive slots and event numbers and tags
+``{tag, 0}``, ``{tag, 1}`` and ``{tag, 3}``.
+
+The decision follows the order of the *Trigger control* section of the
+specification. The queue counts as full at 64 entries, whatever the builder
+pops in the same cycle. A lost trigger sets the lost flag of the newest
+queued entry. An ECR applies to the event number of its group, and an
+ECR with no trigger resets the number when its group reaches stage 2.
+
+Frames and the internal walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Internal triggers must be issued while the link is unlocked too, so the TTC
+keeps a pointer to the next crossing that no group has covered. A crossing
+still uncovered four crossings later, the latest a frame could have covered
+it, is walked alone as a one-crossing group. A frame merges internal bits
+only for the crossings that the walk has not yet taken, which leaves no gap
+and no repeat when the lock comes or goes. An external and an internal
+trigger at the same crossing make one event with the external tag and the
+internal flag.
+
+Broadcast bus and expiry
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Triggers take priority on the bus and expiries use the other cycles. The
+expiry pointer trails the current crossing by ``L + D_EXP`` and sends one
+item per crossing in the steady state. At most ``1 + SWEEP_PER_CROSSING``
+(9) expiries go out per crossing, which lets the pointer catch up after a
+latency decrease. After an increase no expiry is sent until the target
+comes back to the pointer, so each crossing expires once. An expiry also
+clears that stamp's bits in the trigger map and the overflow history.
+
+The overflow history is set from the matrix summary when a crossing lost
+records, and each trigger reads its selected crossing's bit into the overflow
+flag.
+
+The matrix crossing marker is sent ahead of time. ``o_bx_start`` at the matrix
+input in cycle ``m`` means that port cycle ``m + FANOUT_DELAY -
+DISC_SYNC_STAGES`` is phase 0 of the crossing whose stamp is ``o_stamp``. The
+TTC registers the marker when ``o_timing`` shows phase 1, and ``o_stamp`` is
+the next crossing's stamp.
+
+Oldest valid crossing
+~~~~~~~~~~~~~~~~~~~~~
+
+``V`` starts at the crossing after the one in which the TTC first sees
+``running``, which is crossing 1. Each cycle it moves to the later of itself
+and ``now - L - D_EXP``. The end of a clear sets it to the crossing that the
+16th marker opens, and an accepted latency write sets it to the later of
+itself and ``now - L_old + 1``.
+
+Latency write
+~~~~~~~~~~~~~
+
+In the latency write handshake, the configuration raises ``o_latency_wr_valid``
+for one cycle with the new value, and the TTC answers with one pulse of
+``o_latency_wr_accept`` or ``o_latency_wr_reject`` within two cycles. As built,
+the TTC decides in the cycle of the valid and answers in the next. The
+configuration writes its TMR register only on accept, and the TTC sees the new
+``i_latency`` from the cycle after. The TTC uses the new value itself from the
+answer cycle on, notes the change crossing for ``V`` and starts the expiry
+sweep after a decrease.
+
+A write is accepted when its value is 32 to ``MAX_LATENCY`` and nothing is in
+flight. In flight means a trigger frame at the TTC input, a frame in stage 1
+with external triggers, a group in stage 2, an event in the queue, a slot in
+use, a bit in the trigger map or an internal trigger on its way.
+
+Events and slots
+~~~~~~~~~~~~~~~~
+
+``o_event`` leaves the 64-entry event queue in trigger order. The event
+builder returns each slot with ``i_slot_release_valid`` when the event's
+records have all been merged, in slot order. Slots are taken from a ring, so
+they are used and returned in order.
+
+Clear
+~~~~~
+
+``o_clear`` rises two cycles after ``i_frame_valid`` of the clear frame. It
+falls with the 16th crossing marker sent after that, in the same cycle as
+that marker's ``o_bx_start``. So ``o_clear`` is high for the 16 crossings of
+a clear, which is 136 to 144 cycles depending on the phase at which it rises.
+It is
+placed on the matrix control bundle and given to the event builder and the
+injection unit, and ``o_clear_busy`` (STATUS bit 2) is the same signal.
+While it is high, the TTC does the following:
+
+* Every trigger decided is incomplete, and no slot is allocated.
+* The trigger map and the overflow history are held empty.
+* Slot releases are ignored, and the slot ring restarts at 0 when the clear
+  ends.
+* Data events that were queued before the clear leave header-only, flagged
+  dropped and counted once.
+
+A table drop and a clear drop can fall in the same cycle, so the dropped
+counter pulses come from a small backlog, one per cycle.
+
+Injection and self-trigger
+--------------------------
+
+``sgr_inject`` accepts an injection frame when no injection is armed, none
+has fired within the last ``FANOUT_DELAY + 2`` cycles and clear is low. It
+takes INJ_CONF (delays below 4 act as 4, phases above 8 act as 8) and CTRL
+bit 3 at that moment, so a later change does not move a pending injection.
+It compares ``o_timing`` with the port cycle 11 cycles before the injection
+and registers the result. So ``sgr_inject`` drives the matrix injection strobe
+``FANOUT_DELAY + 1`` cycles before the port cycle of the injection, because
+the region registers ``o_inject``. An injection frame whose
+``o_frame_valid`` falls up to and including the port cycle of the pending
+injection is ignored, and one in the cycle after is accepted.
+
+With auto-trigger, the injection crossing is marked when the strobe fires,
+before the injection crossing starts. The self-trigger looks up the summary's
+four hit-OR lines in the SELFTRIG table (index 0 does not trigger) and marks
+the summary's crossing. Both go to the TTC's trigger map through
+``o_int_trig_valid`` and ``o_int_trig_stamp``, at most one per cycle. The
+injection mark goes first and a self-trigger mark in the same cycle waits one
+cycle. While clear is high, injection frames and summaries are ignored and a
+pending injection or mark is dropped.
+
+Configuration and monitoring
+----------------------------
+
+``sgr_config`` holds the registers, the TMR copies and the counters, answers
+register reads through ``o_reply_valid`` (the reply FIFO is in the framer) and
+drives the pixel configuration controls of the matrix bundle.
+
+Registers
+~~~~~~~~~
+
+Each TMR register is an ``sgr_tmr_reg`` with three kept copies and a bitwise
+majority vote. A copy that disagrees with the vote is rewritten at the next
+edge, and a write in that cycle wins over the rewrite. Each register raises
+its correction bit in each cycle with a disagreeing copy, and the bits of
+the six registers are summed into ``CNT_TMR_CORRECTIONS``. The instance names
+are given in *Observation points* of the specification.
+
+A register command is checked against the map in the cycle it arrives. A
+write ignores bits outside the register's fields. A LATENCY write sends bits
+8:0 to the TTC one cycle later and waits up to three cycles for the answer,
+and a second LATENCY write during that wait is a command error. A reject sets
+STATUS bit 1, and a reject in the same cycle as a global pulse that clears
+the sticky bits wins. For example, a LATENCY write whose ``o_reg_cmd`` comes
+in cycle ``w`` gives ``o_latency_wr_valid`` in ``w + 1``, the answer in
+``w + 2`` and the new ``o_latency`` from ``w + 3``. Read replies leave one
+cycle after the read.
+
+Command errors found here (unknown or read-only write, undefined read, a
+pixel configuration access, load or capture while busy, a LATENCY write while
+one is waiting) are counted one cycle after the decoder's.
+
+Counters
+~~~~~~~~
+
+``sgr_config_counters`` holds the 13 counters, 16 bits and saturating. Each
+adds its increment each cycle, and a global pulse clear in the same cycle
+wins. ``CNT_LOST_RECORDS`` adds the summary's overflow count once per
+crossing. The other counters add the one-cycle pulses of their units.
+
+Pixel configuration
+~~~~~~~~~~~~~~~~~~~
+
+``sgr_config_pixcfg`` runs one access at a time. A PIXCFG_DATA write shifts
+16 bits, bit 15 first, into the selected column or all columns. A read
+shifts the selected column 16 times with ``cfg_recirculate`` set and collects
+the bits that leave, the first in bit 15. The column and all-columns bit are
+taken from PIXCFG_CTRL when the access starts, and a read ignores the
+all-columns bit. A column at or above ``REGION_COLS`` reads as zeros.
+
+A pixel configuration shift is a one-cycle ``o_cfg_shift`` pulse, at most one
+every ``PIXCFG_READ_PERIOD`` cycles. ``i_cfg_dout[x]`` is the bit at the top of
+column ``x``'s chain, valid 24 cycles after a shift entered the matrix and
+stable until the next shift. With ``o_cfg_recirculate`` set, the column feeds
+that bit back into its bottom at the shift instead of ``o_cfg_din``.
+
+The engine samples ``i_cfg_dout`` 30 cycles after the previous shift or
+capture and shifts two cycles later, so shifts are 32 cycles apart and an
+access is busy for about 512 cycles. Load and capture are one-cycle pulses,
+accepted only while no access is busy. Load and capture set in one global
+pulse both pulse in the same cycle.
+
+A PIXCFG_DATA reply is sent when its last shift is done. If an ordinary read
+reply falls in the same cycle, the ordinary reply goes first and the
+PIXCFG_DATA reply follows one cycle later.
+
+Event builder
+-------------
+
+The event builder (``sgr_event_builder``) takes events from the queue in
+order and sends each as one ``ENC_HEADER`` item, its ``ENC_RECORD`` items and
+one ``ENC_END`` item, through a two-entry item FIFO to the encoder.
+
+The record count comes first. ``sgr_builder_sum`` adds the column counts of
+each trigger item in a tree of four-input adders with one register per level,
+and the sums wait in a 32-entry count FIFO. Data events arrive in slot order,
+so each data event's sum is at the head of that FIFO when the event is taken.
+The header gets ``min(sum, 1024)`` as its record count and the truncated flag
+when the sum is over 1024. A header-only event takes no sum and its flags
+pass through unchanged.
+
+A data event then merges the records of its slot. ``sgr_builder_merge`` splits
+the columns into groups of 8. In each group a round-robin arbiter
+(``sgr_builder_rr``) pops one column head of the current slot per cycle into
+a two-entry group FIFO, and a second round-robin arbiter takes one record per
+cycle from the group FIFOs. Records beyond 1024 are drained and dropped.
+
+The event ends when all columns have passed its slot, no column head of the
+slot was waiting in the cycle before, and the merge tree is empty. The builder
+keeps the wrap bit of the current slot itself, and a column has passed it when
+``o_col_passed`` minus the slot pointer is 1 to 32 (modulo 64). The passed
+bits are registered twice, so the builder waits two cycles after taking an
+event before it trusts them. At the end it pushes ``ENC_END``, returns the
+slot one cycle later and pulses ``o_cnt_internal_error`` if the records merged
+differ from the sum.
+
+Clear ends the event being merged at once. At most the two records already in
+the item FIFO go ahead of its ``ENC_END``, and its slot is not returned,
+because the TTC frees all slots at the end of the clear. While clear is high
+the builder pops and drops all column heads (which covers the cycles before
+the columns see the clear), flushes the sum pipeline, the count FIFO and the
+merge tree, and treats each event it takes as header-only.
+
+``o_event_ready``, ``o_col_ready`` and ``o_item_ready`` are low in reset, and
+the first cycle after reset accepts.
+
+Hit encoder
+-----------
+
+The hit encoder (``sgr_hit_encoder``) turns each record into the code of
+*Record code* in the specification and packs the codes into 64-bit words, MSB
+first. A header waits until the record pipeline is empty, so the padded last
+word of the previous event leaves first, and then goes straight into the
+two-entry output FIFO as a control word.
+
+=========== ==========================================================
+Stage       Work
+=========== ==========================================================
+input       Address code against the previous record, shared-phase test
+1           Hitmap quads of the tree code, fired nibbles in groups of four
+2           Root of the tree code, fired phase and ToT nibbles packed
+3           Head (address and tree) and tail (phase and ToT) joined
+4           Whole record code, up to 175 bits, left-aligned in three words
+pack A      Chunk of at most one word and its fill position
+pack B      Shift by whole bytes
+pack C      Shift by the remaining bits, OR into the word being built
+=========== ==========================================================
+
+A record whose code fits one word is taken each cycle. A longer one holds
+the input for one cycle per extra chunk. A header resets the previous address
+to column 0, row 0, and ``ENC_END`` flushes a partly filled word with zeros.
+A record's bits reach the word being built seven cycles after the record is
+taken, and the output FIFO's ready stalls the whole pipeline.
+
+Output framer
+-------------
+
+The framer (``sgr_framer``) keeps an 8-entry link word FIFO and the 8-entry
+reply FIFO. A reply that arrives while the reply FIFO is full is dropped, even
+if an entry leaves in that cycle, and ``o_reply_drop`` pulses one cycle later.
+
+A 33-cycle sequencer drives four lane slots per period for all lanes at
+once, so the lanes stay in lockstep. For each slot it steps through:
+
+======================== =====================================================
+Cycles before insertion  Step
+======================== =====================================================
+7                        Build. The scheduler fills lanes 0 to ``N_LANES - 1``,
+                         one lane per cycle, in logical order.
+2                        Scramble. Each lane scrambles its 64-bit payload.
+1                        Place. The frame is pre-placed at its bit offset.
+0                        Insert. The frame is ORed into the gearbox buffer.
+======================== =====================================================
+
+The scheduler (``sgr_framer_sched``) latches the active lane count once per
+slot and sends idle frames on lanes at or above it. Each 256th slot is an
+alignment slot, starting with slot 0. Otherwise each active lane's frame is,
+in order of preference, a service frame when one is due (the oldest reply,
+else the next counter), the next link word, a reply, or an idle frame. The
+service count runs over the non-alignment frames, idle frames included,
+and a lowered ratio takes effect at once. In PRBS mode the scheduler keeps
+its slot count, scrambler and gearbox running but takes no word or reply and
+counts no service frame.
+
+The scrambler (``sgr_framer_scrambler``) computes all 64 bits of a payload in
+one cycle. Both taps reach back at least 39 bits, so each bit is at most two
+levels of recurrence deep. The gearbox (``sgr_framer_gearbox``) keeps a
+72-bit buffer that shifts up one byte per cycle. Frame ``j`` of a period
+starts ``2 j`` bits into a byte and is inserted under the bits still waiting.
+The PRBS generator (``sgr_framer_prbs``) produces eight bits a cycle and is
+loaded with all ones one cycle after the mode is seen. The lane bytes are
+registered once more. The first bit of the first frame reaches bit 7 of
+``o_lane_data`` 8 cycles after the framer leaves reset.
 
 Latency budget
 --------------
 
-Empty-event latency, in cycles from the decode cycle of the trigger frame to
-the header entering the framer:
+The empty-event latency runs from the decode cycle ``d`` of the trigger frame
+to the header entering the framer (see *Observation points* in the
+specification). With nothing queued, each stage below has a fixed length,
+independent of the strobe phase and the trigger's pattern position.
 
-========================================== ======
-Stage                                      Cycles
-========================================== ======
-decoder output                             1
-TTC: slot, stamps, queue                   3
-fan-out to every region                    8
-region match                               1
-match bits back and column count           11
-96-column sum                              4
-builder header                             2
-encoder                                    3
-margin                                     15
-limit                                      48
-========================================== ======
+================================================= ====== ==================
+Stage                                             Cycles Reached (4 x 4)
+================================================= ====== ==================
+decoder output register (``o_frame_valid``)       1      ``d + 1``
+TTC frame register                                1      ``d + 2``
+TTC stage 1, maps and counts                      1      ``d + 3``
+TTC decision, bus and queue registers             1      ``d + 4``
+fan-out to the regions                            8      ``d + 12``
+region match                                      1      ``d + 13``
+match bits down the column and column count       11     ``d + 24``
+sum of the column counts                          1 to 4 ``d + 25``
+count FIFO, header taken                          1      ``d + 26``
+builder item FIFO                                 1      ``d + 27``
+encoder output FIFO, header at the framer         1      ``d + 28``
+================================================= ====== ==================
+
+The column sum has ``ceil(log4(REGION_COLS))`` levels with one register each.
+
+============= ============= =============
+REGION_COLS   Sum levels    Latency
+============= ============= =============
+4             1             28
+5 to 16       2             29
+17 to 64      3             30
+65 to 96      4             31
+============= ============= =============
+
+The measured figures are 28 cycles at 4 x 4 regions and 29 at 8 x 4, as
+the tables give. The full size has 31 cycles, which leaves 17 cycles of
+margin against the limit of 48.
+A trigger that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
+and a header also waits while the encoder still holds records of the previous
+event.
+
+Resets and errors
+-----------------
+
+``sgr_reset_sync`` holds two stages for the release. If cycle ``R`` is the
+first with ``i_rst_n`` high, the logic runs from cycle ``R + 2``. The
+assertion is not delayed, because the synchronized reset is the AND of the
+last stage and ``i_rst_n``, so the logic resets at the first edge at which
+``i_rst_n`` is low. All units reset synchronously on the same signal, and
+there is no partial reset.
+
+After reset the TTC sends its first marker for crossing 1, ``V`` is crossing
+1, the decoder is unlocked, the framer sends zeros until its first alignment
+frame and each ready toward an upstream unit is low until reset ends.
+
+Clear reaches all units on the data path.
+
+====================== =======================================================
+Unit (delay)           Action while clear is high
+====================== =======================================================
+TTC                    Triggers incomplete, maps held empty, queued data
+                       events leave dropped, slot ring restarts at the end
+Regions (8 cycles)     Entries freed, list emptied, pulses and edges forgotten
+Column bases (1 cycle) Read control reset, arbiter and FIFO flushed, records
+                       from grants in flight dropped
+Event builder          Current event ended, column heads dropped, count path
+                       flushed, events taken as header-only
+Injection              Frames and summaries ignored, pending work dropped
+====================== =======================================================
+
+Errors are detected where they arise and counted in the configuration unit.
+The conditions and their outcome are listed in *Error handling* of the
+specification.
+
+==================== ================ ========================================
+Counter              Source           Increment
+==================== ================ ========================================
+CNT_CMD_ERRORS       decoder, config  ``o_cmd_error`` and local errors
+CNT_LOCK_LOSSES      decoder          ``o_lock_loss``
+CNT_STROBE_ERRORS    timing           ``o_strobe_error``
+CNT_TRIGGERS         TTC              ``o_cnt_trigger``
+CNT_DROPPED          TTC              ``o_cnt_dropped``
+CNT_LOST             TTC              ``o_cnt_lost``
+CNT_INCOMPLETE       TTC              ``o_cnt_incomplete``
+CNT_LOST_RECORDS     matrix           ``overflows`` of each summary
+CNT_TRUNCATED        event builder    ``o_cnt_truncated``
+CNT_INTERNAL_ERRORS  event builder    ``o_cnt_internal_error``
+CNT_REPLY_DROPS      framer           ``o_reply_drop``
+CNT_TMR_CORRECTIONS  config           correction bits of the six registers
+CNT_LATENCY_REJECTS  config           TTC reject
+==================== ================ ========================================
+
+Each FIFO, handshake and ordering rule carries a concurrent assertion at the
+end of its module, for example slot order at the column base, one grant per
+segment, credit balance, release order in the TTC and the builder, and the
+one-item-per-cycle rules of the bus and the item FIFO.
+
+Simulation and layout
+---------------------
+
+The region dominates the cost of the matrix. Yosys counts about 2,550
+flip-flops and 9,200 generic cells in one region at depth 12, before
+technology mapping, and more than half of the flip-flops hold the per-pixel
+phase and ToT of the twelve entries. The full matrix has 7,680 regions.
+
+Both tools pay per region instance, so the builds are arranged around it.
+
+========== ======================= ==============================================
+Tool       Cost per region         What the build does
+========== ======================= ==============================================
+Verilator  about 0.13 s to lint    ``make lint`` lints the five small builds,
+                                   whose 96-column and 80-row members give each
+                                   module its full-size parameters. slang reads
+                                   all builds whole, the rate point and the
+                                   full size included.
+Yosys      about 0.4 s to          ``make elab`` reads the larger builds with
+           elaborate               ``sgr_region`` (and ``sgr_column``) as black
+                                   boxes, and elaborates each of those modules
+                                   whole at its full-size parameters. The
+                                   list is ``syn/elab_builds``.
+========== ======================= ==============================================
+
+In simulation the region is written so that a quiet cycle costs little.
+Each storage write is one whole word under a rare enable (marker, broadcast
+item, grant or pulse end), and the buffer's slot assertion looks at the
+entries only in a cycle with a trigger item. The test builds use Verilator
+with assertions on and random initial state. The chip runs in the top-level
+tests at 4 x 4, 8 x 4 and 4 x 8 regions, the column unit tests go up to 80
+rows and the event builder unit tests up to 96 columns.
+
+There is no layout target in the Makefile yet. A 4 x 8 region slice is about
+80,000 flip-flops at depth 12. We plan to lay the region out once as a hard
+macro and assemble the slice from copies with its column readouts.

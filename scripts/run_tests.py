@@ -53,6 +53,19 @@ def suites():
     return found
 
 
+def prepare(suite):
+    """Run a unit's prepare script, if it has one, before its builds."""
+    script = os.path.join(ROOT, "dv", "unit", suite, "prepare")
+    log = os.path.join(BUILD, f"{suite}.prepare.log")
+    if not os.path.isfile(script):
+        return True, log
+    result = subprocess.run([script], cwd=ROOT, capture_output=True, text=True, check=False)
+    os.makedirs(BUILD, exist_ok=True)
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    return result.returncode == 0, log
+
+
 def build(suite, top, filelist, overrides):
     key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
@@ -124,10 +137,23 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    prepared = {}
+    for suite in sorted({j[0] for j in jobs}):
+        prepared[suite] = prepare(suite)
+        if not prepared[suite][0]:
+            print(f"prepare {suite} FAILED (see {os.path.relpath(prepared[suite][1], ROOT)})",
+                  flush=True)
+
     builds = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         keys = sorted({(j[0], j[1], j[2], j[3]) for j in jobs})
-        futures = {key: pool.submit(build, key[0], key[1], key[2], list(key[3])) for key in keys}
+        futures = {}
+        for key in keys:
+            ready, log = prepared[key[0]]
+            if ready:
+                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]))
+            else:
+                builds[key] = (False, "", log, 0.0)
         for key, future in futures.items():
             builds[key] = future.result()
             ok, _, log, seconds = builds[key]

@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion is not used, the block resets synchronously
+// Reset synchronizer for the synchronous reset of the whole block
 module sgr_reset_sync #(
   parameter int unsigned STAGES = 2
 ) (
@@ -13,6 +13,6 @@ module sgr_reset_sync #(
     stage_r <= {stage_r[STAGES-2:0], i_rst_n};
   end
 
-  assign o_rst_n = stage_r[STAGES-1] & i_rst_n;
+  assign o_rst_n = stage_r[STAGES-1];
 
 endmodule
