@@ -1,12 +1,12 @@
 // Two-flop synchronizer for asynchronous single-bit inputs
 module sgr_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned STAGES = 2
+    parameter int unsigned WIDTH  = 1,
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_data,
-  output logic [WIDTH-1:0] o_data
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_data,
+    output logic [WIDTH-1:0] o_data
 );
 
   logic [STAGES-1:0][WIDTH-1:0] stage_r;
@@ -20,5 +20,15 @@ module sgr_sync #(
   end
 
   assign o_data = stage_r[STAGES-1];
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_fixed_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$past(
+      i_rst_n, STAGES
+  )) o_data == $past(
+      i_data, STAGES
+  ));
+`endif
 
 endmodule
