@@ -370,8 +370,10 @@ are emptied.
 Broadcast timing
 ~~~~~~~~~~~~~~~~
 
-The delay from a trigger's decode to its broadcast, and from there to the
-event header, is the same for every pattern position and every strobe phase.
+The triggers of a frame are handled one per cycle in position order, so a
+trigger's broadcast comes a fixed delay after the frame's decode plus one cycle
+for each earlier trigger of the same frame. The delay does not depend on the
+pattern position or the strobe phase.
 With nothing queued, the header of an empty event enters the framer (see
 Observation points) no more than 48 cycles after its trigger frame is decoded,
 and the delay is the same to the cycle for every such trigger.
@@ -383,7 +385,8 @@ An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
 ``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
 high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
 set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
-frame decoded before the first has fired is ignored.
+frame decoded before the first has fired is ignored. A clear cancels a pending
+injection, and injection frames decoded during a clear are ignored.
 
 Every new record, including one lost to a full buffer, also raises one of four
 hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
@@ -408,7 +411,8 @@ at a load.
   that left, the first in bit 15. Reading ``34 REGION_ROWS`` bits leaves the
   chain as it was.
 * Global pulse bit 2 loads the chain into the active configuration, and bit 3
-  captures the active configuration into the chain.
+  captures the active configuration into the chain. With both bits set the two
+  exchange their contents.
 
 A PIXCFG_DATA access takes at most ``16 PIXCFG_READ_PERIOD`` (512) cycles, and
 STATUS bit 3 is set meanwhile. An access or a load or capture while it is set

@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Werror-USERERROR", "-Werror-USERFATAL",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1", "--build-jobs", "2",
 ]

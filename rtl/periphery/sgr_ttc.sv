@@ -274,7 +274,7 @@ module sgr_ttc
       .o_trigger_any      (trigger_any)
   );
 
-  assign internal  = (s1_valid_r && !s1_clear_r) ? (trigger_window & s1_covered_r) : '0;
+  assign internal  = s1_valid_r ? (trigger_window & s1_covered_r) : '0;
   assign base_used = s1_bcr_r ? s1_bx_r : base_r;
 
   always_comb begin

@@ -501,7 +501,7 @@ module tb_ttc
     for (int i = 0; i < 4; i++) begin
       stamp_t st;
       st = stamp_t'(s.select + bx_t'(i));
-      if (s.covered[i] && !s.clear && trigger_map[st]) begin
+      if (s.covered[i] && trigger_map[st]) begin
         internal[i] = 1'b1;
       end
     end
