@@ -120,8 +120,12 @@ def draw(args):
                 for cand in candidate_lines(path):
                     if (cand[0], str(cand[1])) not in taken:
                         per_kind[cand[3]].append((unit, test) + cand)
-    next_id = len(rows) + 1
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    kinds = {"control": sum(r["kind"] == "control" for r in rows),
+             "data": sum(r["kind"] == "data" for r in rows)}
+    control_share = (len(rows) + args.count) // 2 - kinds["control"]
+    control_share = max(0, min(args.count, control_share))
+    for kind, count in (("control", control_share), ("data", args.count - control_share)):
         drawn = 0
         for unit, test, path, number, code, _ in shuf(per_kind[kind], args.seed):
             if drawn == count:
@@ -150,11 +154,11 @@ def run_one(row):
     number = int(row["line"])
     code = [line.split("//", 1)[0].strip() for line in lines]
     if number > len(code) or code[number - 1] != row["old"]:
-        # Edits above the line move it; follow it while its text is unique
+        # Edits above the line move it; follow it to the nearest line with its text
         matches = [i + 1 for i, text in enumerate(code) if text == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line gone"
-        number = matches[0]
+        number = min(matches, key=lambda candidate: abs(candidate - number))
     original = lines[number - 1]
     lines[number - 1] = original.replace(row["old"], row["new"], 1)
     with open(target, "w", encoding="utf-8") as handle:
