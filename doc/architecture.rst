@@ -586,14 +586,23 @@ The header gets ``min(sum, 1024)`` as its record count and the truncated flag
 when the sum is over 1024. A header-only event takes no sum and its flags
 pass through unchanged.
 
-A data event then merges the records of its slot. ``sgr_builder_merge`` splits
-the columns into groups of 8. In each group a round-robin arbiter
-(``sgr_builder_rr``) pops one column head of the current slot per cycle into
-a two-entry group FIFO, and a second round-robin arbiter takes one record per
-cycle from the group FIFOs. Records beyond 1024 are drained and dropped.
+A data event then merges the records of its slot. Each column FIFO feeds a
+two-entry buffer at the builder edge through a registered ``o_col_ready``, so
+no combinational path runs out to a column and back in one cycle. The buffer
+takes records of any slot, and ``o_col_ready`` can be high while the column has
+nothing to send. ``sgr_builder_merge`` splits the columns into groups of 8. In
+each group a round-robin arbiter (``sgr_builder_rr``) moves one record of the
+current slot per cycle from its own column buffers into a two-entry group
+FIFO, and a second round-robin arbiter takes one record per cycle from the
+group FIFOs. Records of a later slot wait in their column buffer. Records
+beyond 1024 are drained and dropped. At full size the column buffers add about
+31,000 flip-flops, which is the price of a registered handshake across the
+width of the chip.
 
-The event ends when all columns have passed its slot, no column head of the
-slot was waiting in the cycle before, and the merge tree is empty. The builder
+The event ends when all columns have passed its slot, no column buffer or group
+FIFO held a record of the slot in the cycle before, and the group FIFOs are
+empty. A column keeps its records in slot order, so once it has passed the slot
+any record of that slot still on its way is in its buffer. The builder
 keeps the wrap bit of the current slot itself, and a column has passed it when
 ``o_col_passed`` minus the slot pointer is 1 to 32 (modulo 64). The passed
 bits are registered twice, so the builder waits two cycles after taking an
@@ -604,7 +613,7 @@ differ from the sum.
 Clear ends the event being merged at once. At most the two records already in
 the item FIFO go ahead of its ``ENC_END``, and its slot is not returned,
 because the TTC frees all slots at the end of the clear. While clear is high
-the builder pops and drops all column heads (which covers the cycles before
+the builder takes and drops every column record (which covers the cycles before
 the columns see the clear), flushes the sum pipeline, the count FIFO and the
 merge tree, and treats each event it takes as header-only.
 

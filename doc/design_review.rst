@@ -24,55 +24,61 @@ First review
        the old event.
      - high
      - A slot returns only when the event builder has sent its event whole.
-     - ``builder`` unit test (burst after a large event); top-level
-       ``burst_after_large``. Status in the table at the end.
+     - ``builder`` unit test (burst after a large event) and top-level
+       ``burst_4x4`` and ``burst_8x4_2lanes``. Both pass.
    * - Triggers emitted a fixed delay after their own nibble give an
        empty-event latency of 32 to 59 cycles, depending on the pattern
        position.
      - high
      - All triggers of a frame leave the decoder together in the cycle after
        the frame is decoded, each with its crossing number.
-     - top-level ``empty_latency`` at all positions and nine phases.
+     - top-level ``empty_latency_4x4``, ``empty_latency_4x8`` and the
+       8 x 4 run, all four positions at all nine phases. They pass with a
+       constant 28 cycles at 4 x 4.
    * - After a latency increase, a clear or a reset, triggers select crossings
        that expired or were already offered, and read out as unflagged empty
        events.
      - high
      - Oldest valid crossing ``V``. Older selections become header-only events
        flagged incomplete.
-     - ``ttc`` unit test; top-level ``clear_mid_traffic``.
+     - ``ttc`` unit test and top-level ``clear_4x4``, ``reset_4x4`` and
+       ``latency_change_4x4``.
    * - A trigger that found a free slot but a full event queue was broadcast,
        and its records blocked the column FIFOs with no header.
      - high
      - Table and queue are checked in the same cycle. A lost trigger takes no
        slot and is not broadcast.
-     - ``ttc`` unit test (queue full).
+     - ``ttc`` unit test (queue full) and top-level ``queue_full_4x4``. Both
+       pass.
    * - About 1% of cluster pixels land on a pixel that is still high and
        could never be read out, ten times the allowed loss.
      - high
      - A hit is a leading edge of the driven waveform. The front-end model
        drives the OR of overlapping pulses and expects one merged hit.
-     - top-level ``exact_hits``; rate test (not built yet).
+     - top-level ``exact_*`` runs, which drive overlapping pulses. They pass.
+       The rate test at 48 x 40 regions is not built yet.
    * - A 4 x 8 region slice is about 150,000 cells, past what these machines
        route.
      - high
      - The region is laid out as a hard macro and the slice is assembled from
        copies, or the units are laid out one by one.
-     - ``make pnr`` (not built yet).
+     - ``make pnr`` is not built yet.
    * - The event header needed more than 64 bits.
      - medium
      - Fixed budget of 2 + 32 + 6 + 7 + 6 + 11 bits.
-     - lane receiver header decoding in every top-level test.
+     - lane receiver header decoding in every top-level test. They pass.
    * - Register-read replies backed up behind a one-in-64 service ratio.
      - medium
      - 8-entry reply FIFO, replies in any frame slot without an event word,
        drops counted.
-     - ``framer`` unit test; top-level ``register_access``.
+     - ``framer`` unit test and top-level ``registers_4x4`` and
+       ``monitoring_4x4``. They pass.
    * - Every corner of five parameters is 32 builds, over 17 minutes of
        compiling.
      - medium
      - A pairwise set of configurations per landing, the full sweep before a
        release.
-     - ``make lint`` and ``make elab`` configuration list.
+     - the build lists of ``make lint``, ``make elab`` and ``make test``.
 
 Second review
 -------------
@@ -91,35 +97,90 @@ Second review
      - high
      - ``V`` advances every crossing to at least ``now - L - D_EXP``, so it
        stays within about a thousand crossings of the count.
-     - ``ttc`` unit test with the count driven near ``2^32``.
+     - assertion ``a_oldest_recent`` in ``sgr_ttc``, checked in every
+       simulation (it fires when the advance is removed), and the ``ttc``
+       runs with the count driven near ``2^32``. They pass.
    * - A two-nibble slip keeps every symbol valid, so the decoder stays
        locked and reads tag symbols as trigger patterns.
      - high
      - Value 31 is reserved as the sync frame's second symbol and never starts
        a frame. Eight frames starting with it and no aligned sync between
        them drop the lock.
-     - ``decoder`` unit test (two-nibble slip).
+     - ``decoder`` unit test (two-nibble slip) and top-level
+       ``link_errors_4x4``. They pass.
    * - Synthesis merges the three copies of a TMR register, which have the
        same inputs, and the voter becomes a wire.
      - high
      - The copies sit in a kept module with kept registers.
-     - ``config`` unit test flips each copy in RTL. A flip test on the
-       synthesized netlist is not built yet.
+     - ``config`` unit test flips each copy in RTL, ``tmrnet`` flips every bit
+       of every copy in the synthesized netlist of the configuration (plain and
+       after aggressive merging) and counts three flip-flops per bit, and
+       top-level ``upsets_4x4``. They pass.
    * - Four lanes with one frame of skew reorder event words, and the
        receiver cannot restore the order.
      - high
      - An alignment frame on every active lane in the same slot every 256
        lane frame slots.
-     - ``framer`` unit test and ``tbenv`` lane receiver test with skewed lanes.
+     - ``framer`` unit test and ``tbenv`` lane receiver test with lanes skewed
+       by several frames. They pass.
    * - A second latency write moves ``V`` back, so crossings that expired
        under the old latency read out as complete empty events.
      - high
      - A latency write sets ``V`` to the later of ``V`` and
        ``t - L_old + 1``. Only reset moves it back.
-     - ``ttc`` unit test (two latency writes).
+     - ``ttc`` unit test (two latency writes) and top-level
+       ``latency_change_4x4``.
    * - Reading back the pixel configuration shifts the live masks, so hits
        are lost while it runs.
      - high
      - Each region has an active configuration apart from the chain, loaded
        and captured by global pulse.
-     - ``region`` unit test (chain with load and capture).
+     - ``region`` unit test (chain with load and capture) and top-level
+       ``pixcfg_4x4``, which reads the chain back during data taking. They
+       pass.
+
+RTL review
+----------
+
+The RTL was read against the specification once every unit had been built.
+These are the faults that were shown with a case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A clear frame dropped the internal triggers due at its own four
+       crossings, with no event and no count.
+     - high
+     - The triggers are issued and flagged incomplete, like every trigger
+       during a clear.
+     - ``ttc`` unit model.
+   * - The chip reset was ANDed straight into the synchronized reset, so an
+       assertion acted at once instead of two cycles later.
+     - medium
+     - Both edges pass the two-stage synchronizer.
+     - ``reset_4x4`` and the synchronizer's own assertion.
+   * - The handshake between the column FIFOs and the merge tree had no
+       register across the width of the chip.
+     - timing
+     - Registered buffers per group of columns in the merge tree.
+     - ``builder`` unit runs at 4 to 96 columns.
+   * - Each column segment selected its record with the full row index,
+       building a mux over every region of the column.
+     - timing
+     - Not fixed yet, listed in the README.
+     - none
+   * - Two chained 32-bit adders and two mux levels in the first trigger
+       control stage.
+     - timing
+     - The stage is split.
+     - ``ttc`` unit runs.
+   * - A clear cancelled a pending injection, and the specification did not
+       say so.
+     - low
+     - The specification now states it.
+     - ``inject`` unit test.

@@ -24,9 +24,7 @@ module sgr_sync #(
   // Assertions
 `ifndef SYNTHESIS
   a_fixed_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$past(
-      i_rst_n, STAGES
-  )) o_data == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##STAGES o_data == $past(
       i_data, STAGES
   ));
 `endif

@@ -72,11 +72,36 @@ module sgr_encoder_compact
   end
 
   // Stage 2
+  logic [ DATA_W-1:0] data_r;
+  logic [COUNT_W-1:0] count_r;
+
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
-      o_data  <= region_data;
-      o_count <= region_count;
+      data_r  <= region_data;
+      count_r <= region_count;
     end
   end
+
+  assign o_data  = data_r;
+  assign o_count = count_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [COUNT_W-1:0] fired;
+
+  always_comb begin
+    fired = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      fired = fired + COUNT_W'(group_count[g]);
+    end
+  end
+
+  a_group_count :
+  assert property (@(posedge i_clk) i_enable |-> fired == COUNT_W'($countones(i_hitmap)));
+  a_region_count :
+  assert property (@(posedge i_clk) i_enable |=> region_count <= COUNT_W'(REGION_PIXELS));
+  a_region_aligned :
+  assert property (@(posedge i_clk) i_enable |=> (region_data << (NIBBLE_W * region_count)) == '0);
+`endif
 
 endmodule

@@ -121,11 +121,38 @@ module sgr_encoder_tree
   end
 
   // Stage 2
+  logic [  CODE_W-1:0] code_r;
+  logic [LENGTH_W-1:0] length_r;
+
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
-      o_code   <= root_code;
-      o_length <= root_length;
+      code_r   <= root_code;
+      length_r <= root_length;
     end
   end
+
+  assign o_code   = code_r;
+  assign o_length = length_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [QUADS-1:0] quad_aligned;
+
+  always_comb begin
+    for (int q = 0; q < QUADS; q++) begin
+      quad_aligned[q] = (quad_length[q] <= QUAD_LENGTH_W'(QUAD_CODE_W)) &&
+          ((quad_code[q] << quad_length[q]) == '0);
+    end
+  end
+
+  a_quad_aligned :
+  assert property (@(posedge i_clk) i_enable |-> quad_aligned == '1);
+  a_root_fits :
+  assert property (@(posedge i_clk) i_enable |=> root_length <= LENGTH_W'(CODE_W));
+  a_root_aligned :
+  assert property (@(posedge i_clk) i_enable |=> (root_code << root_length) == '0);
+  a_root_empty :
+  assert property (@(posedge i_clk) i_enable |=> (root_length == '0) == (quad_any_r == '0));
+`endif
 
 endmodule

@@ -290,19 +290,29 @@ module sgr_event_builder
   );
 
   // Slot return and counters
+  logic  release_valid_r;
+  slot_t release_slot_r;
+  logic  truncated_r;
+  logic  internal_error_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_slot_release_valid <= 1'b0;
-      o_slot_release <= '0;
-      o_cnt_truncated <= 1'b0;
-      o_cnt_internal_error <= 1'b0;
+      release_valid_r <= 1'b0;
+      release_slot_r <= '0;
+      truncated_r <= 1'b0;
+      internal_error_r <= 1'b0;
     end else begin
-      o_slot_release_valid <= close_data;
-      o_slot_release <= current_ptr_r[SLOT_W-1:0];
-      o_cnt_truncated <= count_pop && truncate;
-      o_cnt_internal_error <= close_data && (merged_r != expected_r);
+      release_valid_r <= close_data;
+      release_slot_r <= current_ptr_r[SLOT_W-1:0];
+      truncated_r <= count_pop && truncate;
+      internal_error_r <= close_data && (merged_r != expected_r);
     end
   end
+
+  assign o_slot_release_valid = release_valid_r;
+  assign o_slot_release = release_slot_r;
+  assign o_cnt_truncated = truncated_r;
+  assign o_cnt_internal_error = internal_error_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -140,6 +140,8 @@ module tb_builder;
   int unsigned max_in_use = 0;
   longint unsigned latencies[$];
   bit measure_latency = 1'b0;
+  longint unsigned first_record_cycle = 0;
+  longint unsigned last_record_cycle = 0;
 
   // Trigger requests from the stimulus
   typedef struct {
@@ -162,6 +164,15 @@ module tb_builder;
       do x = $urandom % REGION_COLS; while (r.per_column[x] >= COLUMN_ROWS);
       r.per_column[x]++;
     end
+    requests.push_back(r);
+  endfunction
+
+  function automatic void request_column(int unsigned column, int unsigned records);
+    request_t r;
+    r.header_only  = 1'b0;
+    r.count_offset = 0;
+    foreach (r.per_column[x]) r.per_column[x] = 0;
+    r.per_column[column] = (records > COLUMN_ROWS) ? COLUMN_ROWS : records;
     requests.push_back(r);
   endfunction
 
@@ -312,6 +323,8 @@ module tb_builder;
         if (it.record.slot != current.entry.slot) fail("record slot differs from the event slot");
         if (got.exists(id)) fail($sformatf("record %0d sent twice", id));
         got[id] = 1'b1;
+        if (forwarded == 0) first_record_cycle = cycle;
+        last_record_cycle = cycle;
         forwarded++;
         records_done++;
         if (forwarded > MAX_RECORDS) fail("more than 1024 records forwarded");
@@ -433,6 +446,37 @@ module tb_builder;
     clear = (clear_left != 0);
     item_ready = ($urandom % 100) < ready_pct;
   end
+
+  // Merge buffer states that the directed tests must reach
+  localparam int unsigned GROUP_COLS = 8;
+  localparam int unsigned GROUPS = (REGION_COLS + GROUP_COLS - 1) / GROUP_COLS;
+
+  bit next_slot_waiting = 1'b0;
+  bit column_filled = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.merge_enable) begin
+      for (int x = 0; x < REGION_COLS; x++) begin
+        if (u_dut.u_merge.buffer_valid[x] &&
+            u_dut.u_merge.buffer_record[x].slot != u_dut.current_ptr_r[SLOT_W-1:0])
+          next_slot_waiting <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_watch
+    always @(posedge clk) begin
+      if (rst_n && u_dut.merge_enable && !u_dut.u_merge.g_group[g].fifo_ready) begin
+        for (int x = g * GROUP_COLS; x < (g + 1) * GROUP_COLS && x < REGION_COLS; x++)
+        if (fifo[x].size() == COL_FIFO_DEPTH) column_filled <= 1'b1;
+      end
+    end
+  end
+
+  function automatic bit group_buffers_empty();
+    for (int g = 0; g < GROUPS; g++) if (!u_dut.u_merge.group_empty[g]) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // Stimulus helpers
   function automatic void start_clear();
@@ -562,6 +606,64 @@ module tb_builder;
     if (cut_events != 1) fail($sformatf("%0d events cut by the clear, expected 1", cut_events));
     random_traffic(30, 2 * REGION_COLS);
     wait_done(100000);
+
+    // Every column holding records, one record per cycle
+    begin
+      int unsigned saved_ready;
+      int unsigned saved_push;
+      int unsigned records;
+      saved_ready = ready_pct;
+      saved_push = push_pct;
+      ready_pct = 100;
+      push_pct = 100;
+      records = (REGION_COLS * 8 < MAX_RECORDS) ? REGION_COLS * 8 : MAX_RECORDS;
+      request(1'b0, records, 1'b1, 0);
+      wait_done(20000);
+      if (last_record_cycle - first_record_cycle + 1 > records + 2)
+        fail($sformatf(
+             "%0d records took %0d cycles", records, last_record_cycle - first_record_cycle + 1));
+      $display("builder: %0d records in %0d cycles", records,
+               last_record_cycle - first_record_cycle + 1);
+
+      // A column fills behind a full group buffer
+      request_column(0, 40);
+      request_column(REGION_COLS - 1, 6);
+      while (!(in_event && current.data)) @(negedge clk);
+      ready_pct = 0;
+      idle(120);
+      ready_pct = saved_ready;
+      wait_done(20000);
+      if (!column_filled) fail("no column filled behind a full group buffer");
+
+      // Records of the next slot wait at the builder while the event ends
+      request_column(0, 30);
+      request_column(1, 6);
+      request_column(REGION_COLS - 1, 3);
+      while (!(in_event && current.data)) @(negedge clk);
+      ready_pct = 0;
+      idle(100);
+      ready_pct = saved_ready;
+      wait_done(20000);
+      if (!next_slot_waiting) fail("no record of the next slot waited in the merge");
+
+      // Clear with records in the group buffers
+      begin
+        int unsigned cut_before;
+        cut_before = cut_events;
+        request(1'b0, big_records, 1'b0, 0);
+        while (!(in_event && current.data && forwarded > 0)) @(negedge clk);
+        ready_pct = 0;
+        while (group_buffers_empty()) @(negedge clk);
+        start_clear();
+        idle(10);
+        ready_pct = saved_ready;
+        while (clear_left != 0) @(negedge clk);
+        idle(300);
+        wait_done(20000);
+        if (cut_events != cut_before + 1) fail("event with records in the group buffers not cut");
+      end
+      push_pct = saved_push;
+    end
 
     // Reset in mid-traffic, then an event in the first cycle after it
     random_traffic(10, 2 * REGION_COLS);
