@@ -1,11 +1,12 @@
 // Trigger control. Each frame's four crossings become one trigger group: the
-// external pattern merged with the internal trigger map, with selected
-// crossings, reported counts and validity worked out in the stage after the
-// frame. The decision stage then takes one trigger per cycle, assigns the
-// event number, checks the event queue, the oldest valid crossing and the
-// slot ring, and puts the trigger item on the broadcast bus in the same cycle
-// as the event is queued. Expiry items fill the other bus cycles from a
-// pointer that trails the current crossing by L + D_EXP.
+// stage after the frame reads the internal trigger map and works out the
+// reported count and the age against V of the frame's first crossing, and the
+// next stage derives all four positions from them into the group registers.
+// The decision stage then takes one trigger per cycle, assigns the event
+// number, checks the event queue, the oldest valid crossing and the slot ring,
+// and puts the trigger item on the bus in the same cycle as the event is
+// queued. Expiry items fill the other bus cycles from a pointer that trails
+// the current crossing by L + D_EXP.
 module sgr_ttc
   import sgr_pkg::*;
 #(
@@ -50,6 +51,8 @@ module sgr_ttc
 
   localparam int unsigned LATENCY_W = 9;
   localparam int unsigned POSITIONS = 4;
+  localparam int unsigned POSITION_W = $clog2(POSITIONS);
+  localparam int unsigned UPPER_W = BX_W - POSITION_W;
   localparam int unsigned QUEUE_COUNT_W = $clog2(EVENT_QUEUE_DEPTH) + 1;
   localparam int unsigned CLEAR_COUNT_W = $clog2(CLEAR_CROSSINGS + 1);
   localparam int unsigned EXPIRE_COUNT_W = $clog2(SWEEP_PER_CROSSING + 2);
@@ -58,6 +61,7 @@ module sgr_ttc
   localparam bx_t GROUP_SPAN = bx_t'(POSITIONS);
 
   typedef logic [LATENCY_W-1:0] latency_t;
+  typedef logic [UPPER_W-1:0] upper_t;
 
   // One frame period of triggers waiting for the decision stage
   typedef struct packed {
@@ -97,6 +101,7 @@ module sgr_ttc
   bx_t walk_next_r;
   bx_t group_bx;
   bx_t cover_gap;
+  logic frame_extends;
   logic [POSITIONS-1:0] covered;
 
   // Stage 1
@@ -115,10 +120,25 @@ module sgr_ttc
   logic trigger_any;
   bx_t base_r;
   bx_t base_used;
+
+  // Stage 2
+  logic s2_valid_r;
+  logic [POSITIONS-1:0] s2_external_r;
+  logic [POSITIONS-1:0] s2_internal_r;
+  logic [POSITIONS-1:0] s2_overflow_r;
+  logic [FRAME_TAG_W-1:0] s2_tag_r;
+  logic s2_ecr_r;
+  logic s2_clear_r;
+  bx_t s2_bx_r;
+  stamp_t s2_stamp_r;
+  bx_t s2_count_r;
+  bx_t s2_age_r;
+  upper_t count_upper_next;
+  upper_t age_upper_next;
   group_t group_new;
   logic group_new_valid;
 
-  // Stage 2
+  // Stage 3
   group_t group_cur_r;
   group_t group_wait_r;
   group_t group_cur_nxt;
@@ -128,7 +148,7 @@ module sgr_ttc
   logic group_wait_valid;
   logic group_left_valid;
   logic have_trigger;
-  logic [1:0] position;
+  logic [POSITION_W-1:0] position;
   logic [EVENT_NUM_W-1:0] event_num_r;
   logic [EVENT_NUM_W-1:0] event_num_used;
   logic pick_older;
@@ -200,13 +220,18 @@ module sgr_ttc
 
   // Frame or own walk into stage 1. A crossing that no frame has covered four
   // crossings later is walked alone, which is the latest a frame can still
-  // covered it. This keeps internal triggers going while the link is unlocked
+  // cover it. This keeps internal triggers going while the link is unlocked
   // and leaves no gap and no repeat when the lock comes or goes.
   assign frame_take = i_frame_valid && i_locked;
   assign walk_gap = now - walk_next_r;
   assign walk_fire = started_r && !frame_take && !walk_gap[BX_W-1] && (walk_gap >= GROUP_SPAN);
   assign group_bx = frame_take ? i_frame.bx : walk_next_r;
-  assign cover_gap = group_bx - walk_next_r;
+  assign cover_gap = i_frame.bx - walk_next_r;
+
+  // Same as later_of(walk_next_r, i_frame.bx + GROUP_SPAN) without a second
+  // adder: adding 4 to cover_gap flips its sign bit only when bits 30:2 are
+  // all ones.
+  assign frame_extends = (cover_gap[BX_W-1] == (&cover_gap[BX_W-2:POSITION_W]));
 
   always_comb begin
     if (!frame_take) begin
@@ -249,14 +274,16 @@ module sgr_ttc
       if (!started_r) begin
         walk_next_r <= now + 1'b1;
       end else if (frame_take) begin
-        walk_next_r <= later_of(walk_next_r, group_bx + GROUP_SPAN);
+        if (frame_extends) begin
+          walk_next_r <= i_frame.bx + GROUP_SPAN;
+        end
       end else if (walk_fire) begin
         walk_next_r <= walk_next_r + 1'b1;
       end
     end
   end
 
-  // Stage 1: internal merge, selected crossings and counts
+  // Stage 1: internal merge and the frame's first crossing against B and V
   sgr_ttc_maps u_maps (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -277,25 +304,6 @@ module sgr_ttc
   assign internal  = s1_valid_r ? (trigger_window & s1_covered_r) : '0;
   assign base_used = s1_bcr_r ? s1_bx_r : base_r;
 
-  always_comb begin
-    bx_t selected;
-    group_new = '0;
-    group_new.external = s1_external_r;
-    group_new.internal = internal;
-    group_new.pending = s1_external_r | internal;
-    group_new.ecr = s1_ecr_r;
-    group_new.tag = s1_tag_r;
-    group_new.bx = s1_bx_r;
-    group_new.overflow = history_window;
-    for (int i = 0; i < POSITIONS; i++) begin
-      selected = s1_select_r + bx_t'(i);
-      group_new.count[i] = selected - base_used;
-      group_new.stamp[i] = selected[STAMP_W-1:0];
-      group_new.older[i] = clear_r || is_older(selected, oldest_r);
-    end
-    group_new_valid = s1_valid_r && ((group_new.pending != '0) || s1_ecr_r);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       base_r <= '0;
@@ -304,7 +312,68 @@ module sgr_ttc
     end
   end
 
-  // Stage 2: one trigger per cycle
+  // Stage 1 registers. The clear flag is taken in the same cycle as V: the
+  // end of a clear moves V ahead one cycle later, and a group compared with
+  // the old V must still come out incomplete.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_external_r <= '0;
+      s2_internal_r <= '0;
+      s2_overflow_r <= '0;
+      s2_tag_r <= '0;
+      s2_ecr_r <= 1'b0;
+      s2_clear_r <= 1'b0;
+      s2_bx_r <= '0;
+      s2_stamp_r <= '0;
+      s2_count_r <= '0;
+      s2_age_r <= '0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_external_r <= s1_external_r;
+      s2_internal_r <= internal;
+      s2_overflow_r <= history_window;
+      s2_tag_r <= s1_tag_r;
+      s2_ecr_r <= s1_ecr_r;
+      s2_clear_r <= clear_r;
+      s2_bx_r <= s1_bx_r;
+      s2_stamp_r <= s1_select_r[STAMP_W-1:0];
+      s2_count_r <= s1_select_r - base_used;
+      s2_age_r <= s1_select_r - oldest_r;
+    end
+  end
+
+  // Stage 2: four positions into the group registers. Position i only adds i
+  // to the low two bits, and the carry out of them picks the upper bits or
+  // their increment, so one increment serves all four positions.
+  assign count_upper_next = s2_count_r[BX_W-1:POSITION_W] + 1'b1;
+  assign age_upper_next   = s2_age_r[BX_W-1:POSITION_W] + 1'b1;
+
+  always_comb begin
+    logic [POSITION_W:0] count_low;
+    logic [POSITION_W:0] age_low;
+    group_new = '0;
+    group_new.external = s2_external_r;
+    group_new.internal = s2_internal_r;
+    group_new.pending = s2_external_r | s2_internal_r;
+    group_new.ecr = s2_ecr_r;
+    group_new.tag = s2_tag_r;
+    group_new.bx = s2_bx_r;
+    group_new.overflow = s2_overflow_r;
+    for (int i = 0; i < POSITIONS; i++) begin
+      count_low = {1'b0, s2_count_r[POSITION_W-1:0]} + (POSITION_W + 1)'(i);
+      age_low = {1'b0, s2_age_r[POSITION_W-1:0]} + (POSITION_W + 1)'(i);
+      group_new.count[i][BX_W-1:POSITION_W] = count_low[POSITION_W] ? count_upper_next :
+          s2_count_r[BX_W-1:POSITION_W];
+      group_new.count[i][POSITION_W-1:0] = count_low[POSITION_W-1:0];
+      group_new.stamp[i] = s2_stamp_r + stamp_t'(i);
+      group_new.older[i] = s2_clear_r ||
+          (age_low[POSITION_W] ? age_upper_next[UPPER_W-1] : s2_age_r[BX_W-1]);
+    end
+    group_new_valid = s2_valid_r && ((group_new.pending != '0) || s2_ecr_r);
+  end
+
+  // Stage 3: one trigger per cycle
   assign group_cur_valid = (group_cur_r.pending != '0) || group_cur_r.ecr;
   assign group_wait_valid = (group_wait_r.pending != '0) || group_wait_r.ecr;
   assign have_trigger = (group_cur_r.pending != '0);
@@ -560,8 +629,9 @@ module sgr_ttc
       (i_latency_wr_data <= latency_t'(MAX_LATENCY));
   /* verilator lint_on CMPCONST */
   assign in_flight = (frame_take && (i_frame.trig_pattern != '0)) ||
-      (s1_valid_r && (s1_external_r != '0)) || group_cur_valid || group_wait_valid ||
-      queue_valid || (slots_in_use != '0) || trigger_any || int_trig_d1_r || i_int_trig_valid;
+      (s1_valid_r && (s1_external_r != '0)) || group_new_valid || group_cur_valid ||
+      group_wait_valid || queue_valid || (slots_in_use != '0) || trigger_any || int_trig_d1_r ||
+      i_int_trig_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -665,6 +735,24 @@ module sgr_ttc
   a_accept_xor_reject :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_latency_wr_accept && o_latency_wr_reject));
+  a_walk_extends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_take |-> (frame_extends ? i_frame.bx + GROUP_SPAN : walk_next_r) ==
+    later_of(
+      walk_next_r, i_frame.bx + GROUP_SPAN
+  ));
+
+  // Positions derived from position 0 against the plain sums
+  for (genvar i = 0; i < POSITIONS; i++) begin : g_position
+    bx_t age_sum;
+    assign age_sum = s2_age_r + bx_t'(i);
+    a_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_new.count[i] == s2_count_r + bx_t'(i));
+    a_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_new.older[i] == (s2_clear_r || age_sum[BX_W-1]));
+  end
 `endif
 
 endmodule

@@ -507,11 +507,11 @@ module tb_ttc
     end
     if (s.bcr) base = s.bx;
     group_base = base;
-    next_cycle = (cycle + 1 > last_decision + 1) ? cycle + 1 : last_decision + 1;
-    // Fixed delay: a frame's first trigger is decided two cycles after the frame
+    next_cycle = (cycle + 2 > last_decision + 1) ? cycle + 2 : last_decision + 1;
+    // Fixed delay: a frame's first trigger is decided three cycles after the frame
     if (s.frame) begin
       frames_checked++;
-      if (next_cycle != cycle + 1) fail("frame group does not start at the fixed delay");
+      if (next_cycle != cycle + 2) fail("frame group does not start at the fixed delay");
     end
     if (s.ecr && ((s.external | internal) == '0)) begin
       decisions.push_back('{cycle: next_cycle, ecr_only: 1'b1, default: '0});
