@@ -367,32 +367,36 @@ Cycle      Stage
 ``f``      ``i_frame_valid``. The frame fields, ``bx`` and the selected
            crossing ``bx - L`` are registered.
 ``f + 1``  Stage 1. The trigger map and the overflow history are read at
-           the four selected stamps. Internal bits merge with the external
-           pattern, and the reported counts, stamps and ``older than V``
-           bits are formed. A BCR applies here, ahead of the group.
-``f + 2``  Stage 2. The lowest pending position is decided as lost,
+           the four selected stamps and registered. The first crossing's
+           reported count (BCR applied ahead of it) and its distance from V
+           are registered, one subtract each.
+``f + 2``  Stage 2. Positions 1 to 3 are derived from position 0 with a
+           2-bit add whose carry picks the upper bits or one shared
+           increment of them, internal bits merge with the external
+           pattern, and the group enters the group registers.
+``f + 3``  Stage 3. The lowest pending position is decided as lost,
            queued, incomplete, dropped or given a slot. The entry is pushed
            and the trigger item is registered onto the bus.
-``f + 3``  ``o_bcast`` and ``o_event_valid`` of the first trigger.
+``f + 4``  ``o_bcast`` and ``o_event_valid`` of the first trigger.
 ========== ==============================================================
 
 The ``k``-th trigger of a frame, in position order and counting internal
-ones, leaves in cycle ``f + 3 + k``, for all positions and strobe phases.
-Stage 2 has a waiting register, so a second group can queue behind one that
+ones, leaves in cycle ``f + 4 + k``, for all positions and strobe phases.
+Stage 3 has a waiting register, so a second group can queue behind one that
 is still draining. A data event is queued in the same cycle as its trigger
 item goes on the bus. Only data events put an item on the bus.
 
 For example, a frame with pattern ``1011`` (crossings ``c0``, ``c0 + 1`` and
 ``c0 + 3``) and ``o_frame_valid`` in cycle ``f`` puts the items of
-``c0 - L``, ``c0 + 1 - L`` and ``c0 + 3 - L`` on the bus in cycles ``f + 3``,
-``f + 4`` and ``f + 5``, with consecutive slots and event numbers and tags
+``c0 - L``, ``c0 + 1 - L`` and ``c0 + 3 - L`` on the bus in cycles ``f + 4``,
+``f + 5`` and ``f + 6``, with consecutive slots and event numbers and tags
 ``{tag, 0}``, ``{tag, 1}`` and ``{tag, 3}``.
 
 The decision follows the order of the *Trigger control* section of the
 specification. The queue counts as full at 64 entries, whatever the builder
 pops in the same cycle. A lost trigger sets the lost flag of the newest
 queued entry. An ECR applies to the event number of its group, and an
-ECR with no trigger resets the number when its group reaches stage 2.
+ECR with no trigger resets the number when its group reaches stage 3.
 
 Frames and the internal walk
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,7 +454,7 @@ sweep after a decrease.
 
 A write is accepted when its value is 32 to ``MAX_LATENCY`` and nothing is in
 flight. In flight means a trigger frame at the TTC input, a frame in stage 1
-with external triggers, a group in stage 2, an event in the queue, a slot in
+with external triggers, a group in stage 2 or 3, an event in the queue, a slot in
 use, a bit in the trigger map or an internal trigger on its way.
 
 Events and slots
@@ -702,14 +706,15 @@ Stage                                             Cycles Reached (4 x 4)
 decoder output register (``o_frame_valid``)       1      ``d + 1``
 TTC frame register                                1      ``d + 2``
 TTC stage 1, maps and counts                      1      ``d + 3``
-TTC decision, bus and queue registers             1      ``d + 4``
-fan-out to the regions                            8      ``d + 12``
-region match                                      1      ``d + 13``
-match bits down the column and column count       11     ``d + 24``
-sum of the column counts                          1 to 4 ``d + 25``
-count FIFO, header taken                          1      ``d + 26``
-builder item FIFO                                 1      ``d + 27``
-encoder output FIFO, header at the framer         1      ``d + 28``
+TTC stage 2, positions into the group             1      ``d + 4``
+TTC decision, bus and queue registers             1      ``d + 5``
+fan-out to the regions                            8      ``d + 13``
+region match                                      1      ``d + 14``
+match bits down the column and column count       11     ``d + 25``
+sum of the column counts                          1 to 4 ``d + 26``
+count FIFO, header taken                          1      ``d + 27``
+builder item FIFO                                 1      ``d + 28``
+encoder output FIFO, header at the framer         1      ``d + 29``
 ================================================= ====== ==================
 
 The column sum has ``ceil(log4(REGION_COLS))`` levels with one register each.
@@ -717,15 +722,15 @@ The column sum has ``ceil(log4(REGION_COLS))`` levels with one register each.
 ============= ============= =============
 REGION_COLS   Sum levels    Latency
 ============= ============= =============
-4             1             28
-5 to 16       2             29
-17 to 64      3             30
-65 to 96      4             31
+4             1             29
+5 to 16       2             30
+17 to 64      3             31
+65 to 96      4             32
 ============= ============= =============
 
-The measured figures are 28 cycles at 4 x 4 regions and 29 at 8 x 4, as
-the tables give. The full size has 31 cycles, which leaves 17 cycles of
-margin against the limit of 48.
+The measured figure is 29 cycles at 4 x 4 regions, as the tables give. The
+full size has 32 cycles, which leaves 16 cycles of margin against the limit
+of 48.
 A trigger that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
 and a header also waits while the encoder still holds records of the previous
 event.

@@ -34,7 +34,7 @@ First review
        the frame is decoded, each with its crossing number.
      - top-level ``empty_latency_4x4``, ``empty_latency_4x8`` and the
        8 x 4 run, all four positions at all nine phases. They pass with a
-       constant 28 cycles at 4 x 4.
+       constant 29 cycles at 4 x 4.
    * - After a latency increase, a clear or a reset, triggers select crossings
        that expired or were already offered, and read out as unflagged empty
        events.
