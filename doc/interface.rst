@@ -231,8 +231,9 @@ Commands
   dropped and counted as a command error, and the interrupting frame is handled
   as usual. A continuation with no open write, a continuation whose bit 4 is
   set, and a write to an unknown or read-only address are command errors. A
-  bad frame or a continuation that cuts a write short therefore counts two
-  command errors, one for the write and one for itself. The
+  continuation with bit 4 set also cuts an open write short. A bad frame or a
+  continuation that cuts a write short therefore counts two command errors,
+  one for the write and one for itself. The
   write takes effect when continuation 3 is decoded.
 * **Register read** of a defined address queues a reply, which leaves as a
   service frame (see Frame scheduling). A read of an undefined address is a
@@ -298,7 +299,9 @@ LATENCY
   flight: no trigger between the decoder and the trigger table, no queued or
   unfinished event, and no pending internal trigger. Otherwise the register
   keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
-  A rejected latency write is not a command error.
+  A rejected latency write is not a command error. After an accepted decrease
+  the stamps that the expiry skipped are expired at up to 8 a crossing, so
+  they are all free within ``ceil((L_old - L_new) / 8) + 1`` crossings.
 
 CTRL
   Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only

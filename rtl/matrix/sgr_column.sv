@@ -13,12 +13,12 @@ module sgr_column
     parameter int unsigned REGION_ROWS   = 80,
     parameter int unsigned BUFFER_DEPTH  = 12,
     parameter int unsigned MAX_LATENCY   = 511,
-    parameter int unsigned COL_INDEX     = 0,
     parameter int unsigned COUNT_DELAY   = MATCH_COUNT_DELAY,
     parameter int unsigned SUMMARY_DELAY = 16
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
+    input  logic         [                    COL_W-1:0] i_col_index,
     input  matrix_ctrl_t                                 i_ctrl,
     input  logic         [REGION_ROWS*REGION_PIXELS-1:0] i_disc,
     output logic         [REGION_ROWS*REGION_PIXELS-1:0] o_inject,
@@ -131,7 +131,7 @@ module sgr_column
   logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_chain_r;
 
   // Column base register
-  assign column_selected = i_ctrl.cfg_all || (i_ctrl.cfg_col == COL_W'(COL_INDEX));
+  assign column_selected = i_ctrl.cfg_all || (i_ctrl.cfg_col == i_col_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,7 +406,7 @@ module sgr_column
   always_comb begin
     o_record = '0;
     {o_record.slot, o_record.row, o_record.data} = fifo_data;
-    o_record.col = COL_W'(COL_INDEX);
+    o_record.col = i_col_index;
   end
 
   // Match count

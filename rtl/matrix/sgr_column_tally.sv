@@ -23,7 +23,7 @@ module sgr_column_tally #(
     $error("sgr_column_tally: LATENCY %0d below the chain latency %0d", LATENCY, CHAIN_LATENCY);
   end
 
-  function automatic logic [REGION_ROWS-1:0] segment_mask(input int unsigned segment);
+  function automatic logic [REGION_ROWS-1:0] tally_mask(input int unsigned segment);
     logic [REGION_ROWS-1:0] mask;
     for (int unsigned row = 0; row < REGION_ROWS; row++) begin
       mask[row] = (row / SEGMENT_ROWS) == segment;
@@ -32,7 +32,7 @@ module sgr_column_tally #(
   endfunction
 
   for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment
-    localparam logic [REGION_ROWS-1:0] MASK = segment_mask(segment);
+    localparam logic [REGION_ROWS-1:0] MASK = tally_mask(segment);
 
     logic [COUNT_W-1:0] local_count_r;
     logic [COUNT_W-1:0] local_aligned;

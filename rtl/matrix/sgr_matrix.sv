@@ -48,12 +48,12 @@ module sgr_matrix
         .REGION_ROWS  (REGION_ROWS),
         .BUFFER_DEPTH (BUFFER_DEPTH),
         .MAX_LATENCY  (MAX_LATENCY),
-        .COL_INDEX    (column),
         .COUNT_DELAY  (MATCH_COUNT_DELAY),
         .SUMMARY_DELAY(COLUMN_SUMMARY_DELAY)
     ) u_column (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_col_index(COL_W'(column)),
         .i_ctrl     (i_ctrl),
         .i_disc     (i_disc[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
         .o_inject   (o_inject[column*COLUMN_PIXELS+:COLUMN_PIXELS]),

@@ -69,6 +69,7 @@ module sgr_region_buffer
   logic [COUNT_W-1:0] order_count_r;
 
   logic alloc;
+  index_t alloc_index;
   logic lost;
   logic bcast_valid;
   logic trigger;
@@ -113,6 +114,7 @@ module sgr_region_buffer
   endfunction
 
   assign alloc = i_close && |free_r;
+  assign alloc_index = first_index(free_r);
   assign lost = i_close && !(|free_r);
   assign bcast_valid = (i_bcast.kind != BCAST_IDLE) && !i_clear;
   assign trigger = bcast_valid && (i_bcast.kind == BCAST_TRIGGER);
@@ -139,7 +141,7 @@ module sgr_region_buffer
 
       // Allocation
       if (alloc) begin
-        free_nxt[first_index(free_r)] = 1'b0;
+        free_nxt[alloc_index] = 1'b0;
       end
 
       // Broadcast match
@@ -190,7 +192,7 @@ module sgr_region_buffer
       automatic pointer_set_t pointer_nxt = pointer_r;
       for (int p = 0; p < REGION_PIXELS; p++) begin
         if (attach[p]) begin
-          pointer_nxt[p] = first_index(free_r);
+          pointer_nxt[p] = alloc_index;
         end
       end
       if (|attach) begin
@@ -206,10 +208,10 @@ module sgr_region_buffer
   // pointer and write their final count later.
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      stamp_mem[first_index(free_r)] <= i_close_stamp[ENTRY_STAMP_W-1:0];
-      hitmap_mem[first_index(free_r)] <= i_hitmap;
-      phase_mem[first_index(free_r)] <= fired_phases(i_phase, i_hitmap);
-      tot_mem[first_index(free_r)] <= fired_tot(i_tot, i_hitmap);
+      stamp_mem[alloc_index] <= i_close_stamp[ENTRY_STAMP_W-1:0];
+      hitmap_mem[alloc_index] <= i_hitmap;
+      phase_mem[alloc_index] <= fired_phases(i_phase, i_hitmap);
+      tot_mem[alloc_index] <= fired_tot(i_tot, i_hitmap);
     end
     if (|tot_write) begin
       for (int p = 0; p < REGION_PIXELS; p++) begin
