@@ -41,6 +41,10 @@ the latency, the oldest valid crossing ``V`` and the PRBS mode, and turns each
 trigger into an expected event. Each record of a selected crossing is built
 from the hits of one region in that crossing.
 
+The design's assertions are held off for the first four cycles of the run.
+Until the first reset has passed the reset synchronizer the registers hold
+random values, which the assertions would otherwise check.
+
 Bounds
 ~~~~~~
 
@@ -64,12 +68,20 @@ matched buffer entries are free by then.
   earlier trigger and header is at least 3,000 cycles older. The model stops
   with an error in between, so tests keep clear of it. ``V`` after an
   accepted write is exact to two crossings.
+* After a latency decrease the buffer entries of the skipped stamps may take
+  some time to be freed, so for 40 crossings a record counts the entries of
+  the previous latency as possibly held. An entry counts as surely held only
+  within the smallest latency in force since its crossing.
 * Lost triggers are modelled only in PRBS mode, where nothing leaves the
   lanes. With an empty queue at the start, triggers past the queue's 64
   entries are lost, and data events past the 32 slots must be dropped. The
-  framer may hold a few events, so the test reads both numbers from the
-  stream within a margin of 8. Elsewhere a test that could
-  fill the event queue fails in the model.
+  framer's input FIFO takes 8 event words in PRBS mode, and the events that
+  entered it whole have left the queue and returned their slots. The event
+  builder may also finish events that have not reached the framer, which the
+  specification leaves open. The test therefore reads both numbers from the
+  stream and accepts them from 64 and 32 plus the whole events up to 64 + 8
+  and 32 + 8. Elsewhere a test that could fill the event queue fails in the
+  model.
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -131,19 +143,21 @@ link_errors      Single and double bit errors in trigger, read, write, continuat
                  round. Then slips of one and of two nibbles: the decoder must lose lock
                  (CNT_LOCK_LOSSES, STATUS bit 0), relock after 32 syncs at the new alignment,
                  and read out the triggers that follow exactly.
-latency_change   An accepted decrease (400 to 100) and increase (100 to 400) of the latency
-                 with nothing in flight, read back, and triggers on both sides of the new
-                 ``V``. Two accepted writes in a row (to 400, then 200), where the second must
-                 not move ``V`` back. A write rejected while 32 events are in flight,
+latency_change   An accepted decrease (400 to 100) after 400 crossings of hits, and an increase
+                 (100 to 400), with nothing in flight, read back, and triggers on both sides
+                 of the new ``V``. After the decrease, triggers select the skipped stamps
+                 1,024 crossings later, so an old record that was never freed would appear.
+                 Two accepted writes in a row (to 400, then 200), where the second must not
+                 move ``V`` back. A write rejected while 32 events are in flight,
                  writes of 31 and MAX_LATENCY + 1, STATUS bit 1, its clear by global pulse and
                  CNT_LATENCY_REJECTS. Traffic at the end confirms the latency in force.
 queue_full       PRBS mode (CTRL bit 2) with the PRBS checked on the lanes, then 104 triggers
-                 on consecutive crossings each selecting one hit. After PRBS mode ends and the
-                 receiver relocks, the queued events must come out in order, the first 32
-                 with data and the rest dropped, the last with the lost flag, and CNT_LOST,
-                 CNT_DROPPED and CNT_TRIGGERS must agree. The framer may take a few events in
-                 before PRBS mode holds it, so up to 8 more than 64 queued and 32 with data
-                 are accepted. Traffic afterwards continues the event numbers.
+                 on consecutive crossings each selecting one hit. Exactly 8 event words must
+                 enter the framer in PRBS mode. After PRBS mode ends and the receiver
+                 relocks, the queued events must come out in order, data events first and
+                 the rest dropped, the last with the lost flag, within the bounds above,
+                 and CNT_LOST, CNT_DROPPED and CNT_TRIGGERS must agree. Traffic afterwards
+                 continues the event numbers.
 stamp_wrap       Latency 511 over 3,200 crossings, with clusters and triggers on the two
                  crossings each side of every multiple of 512, so selected crossings fall on
                  both sides of every 9-bit stamp wrap and of the epoch bit.
@@ -181,6 +195,7 @@ reset
 Rejected latency write             registers, latency_change
 Accepted latency increase,         latency_change
 decrease and two in a row
+Stamps skipped by a decrease       latency_change
 Command errors of every kind       registers, link_errors
 Single and double bit errors       link_errors
 Lock loss and relock after slips   link_errors

@@ -3,20 +3,22 @@ package sgr_model_pkg;
   import sgr_tb_pkg::*;
 
   localparam int unsigned PHASES = 9;
-  localparam int unsigned D_EXP = 8;
+  localparam int D_EXP = 8;
   localparam int unsigned SLOTS = 32;
   localparam int unsigned EVENT_QUEUE_DEPTH = 64;
   localparam int unsigned MIN_LATENCY = 32;
   localparam int unsigned MAX_RECORDS = 1024;
-  localparam int unsigned CLEAR_CROSSINGS = 16;
+  localparam int CLEAR_CROSSINGS = 16;
   localparam int unsigned SYNC_FRAMES_TO_LOCK = 32;
   localparam int unsigned BAD_FRAMES_TO_UNLOCK = 8;
   localparam int unsigned N_COUNTERS = 13;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
-  // Margins where only the design's pipeline decides, in crossings
-  localparam int unsigned V_MARGIN = 2;
-  localparam int unsigned STORE_MARGIN = 4;
+  // Margins where only the design's pipeline decides, in crossings. They are
+  // signed because they meet crossing counts below zero.
+  localparam int V_MARGIN = 2;
+  localparam int STORE_MARGIN = 4;
+  localparam int SWEEP_MARGIN = 40;
   localparam int unsigned CLEAR_TTC_CYCLES = 40;
   localparam int unsigned QUIET_CYCLES = 3000;
   localparam int unsigned FLIGHT_MARGIN = 300;
@@ -169,6 +171,27 @@ package sgr_model_pkg;
       return value;
     endfunction
 
+    // Smallest and largest latency in force over the crossings first to last
+    function int unsigned latency_min(longint first, longint last);
+      int unsigned value = latency_at(cycle_of(first));
+      foreach (latencies[n]) begin
+        if (latencies[n].cycle > cycle_of(first) && latencies[n].cycle <= cycle_of(last + 1) &&
+            latencies[n].value < value)
+          value = latencies[n].value;
+      end
+      return value;
+    endfunction
+
+    function int unsigned latency_max(longint first, longint last);
+      int unsigned value = latency_at(cycle_of(first));
+      foreach (latencies[n]) begin
+        if (latencies[n].cycle > cycle_of(first) && latencies[n].cycle <= cycle_of(last + 1) &&
+            latencies[n].value > value)
+          value = latencies[n].value;
+      end
+      return value;
+    endfunction
+
     function void add_hit(tb_hit_t hit);
       if (hit.cycle < crossing0_cycle) return;
       hits.push_back(hit);
@@ -224,6 +247,7 @@ package sgr_model_pkg;
       int unsigned event_number = 0;
       longint v_lo = 1;
       longint v_hi = 1;
+      longint v_floor;
       bit prbs = 0;
       int unsigned prbs_first_event = 0;
       int unsigned prbs_data_events = 0;
@@ -354,7 +378,10 @@ package sgr_model_pkg;
               ev.possible_lost = 0;
               event_number++;
 
-              // oldest valid crossing
+              // oldest valid crossing, never more than L + D_EXP behind
+              v_floor = ev.trigger_crossing - longint'(latency) - D_EXP;
+              if (v_floor > v_lo) v_lo = v_floor;
+              if (v_lo > v_hi) v_hi = v_lo;
               if (ev.selected < v_lo) begin
                 ev.may_incomplete = 1;
                 ev.may_data = 0;
@@ -454,6 +481,7 @@ package sgr_model_pkg;
                   regs[1] = 16'(value);
                   if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
                   if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
+                  if (v_lo > v_hi) v_hi = v_lo;
                 end
               end else if (write_addr != 7) begin
                 regs[write_addr] = write_data & write_mask(write_addr);
@@ -579,13 +607,18 @@ package sgr_model_pkg;
         longint list[$] = region_crossings[region];
         for (int i = 0; i < list.size(); i++) begin
           longint c = list[i];
-          int unsigned latency = latency_at(cycle_of(c));
           int unsigned upper = 0;
           int unsigned lower = 0;
+
+          // After a latency decrease the skipped stamps may take a while to
+          // sweep, so the longest latency of the last SWEEP_MARGIN crossings
+          // bounds what can still be held.
+          longint held_upper = longint'(latency_max(c - SWEEP_MARGIN, c)) + D_EXP + 1;
           for (int j = 0; j < i; j++) begin
             longint cj = list[j];
-            bit expiry_upper = (c - cj) <= latency + D_EXP + 1;
-            bit expiry_lower = (c - cj) <= latency + D_EXP - 1;
+            longint held_lower = longint'(latency_min(cj - V_MARGIN, c + V_MARGIN)) + D_EXP - 1;
+            bit expiry_upper = (c - cj) <= held_upper;
+            bit expiry_lower = (c - cj) <= held_lower;
             bit matched_upper = 0;
             bit unmatched_lower = 1;
             if (data_events_of.exists(cj)) begin

@@ -99,12 +99,15 @@ module tb_top
     .i_cycle    (cycle)
   );
 
-  // Headers entering the framer, the observation point of the empty-event latency
+  // Words and headers entering the framer, the observation point of the empty-event latency
   longint unsigned framer_headers[$];
+  longint unsigned framer_words[$];
 
   always @(posedge clk) begin
-    if (u_dut.u_framer.i_word_valid && u_dut.u_framer.o_word_ready && u_dut.u_framer.i_word.control)
-      framer_headers.push_back(cycle);
+    if (u_dut.u_framer.i_word_valid && u_dut.u_framer.o_word_ready) begin
+      framer_words.push_back(cycle);
+      if (u_dut.u_framer.i_word.control) framer_headers.push_back(cycle);
+    end
   end
 
   // Run control
@@ -127,6 +130,14 @@ module tb_top
     run_test(test_name);
     $display("PASS");
     $finish;
+  end
+
+  // The design's assertions see random state until the first reset has
+  // passed the reset synchronizer, so they are held off for four cycles.
+  initial begin
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
   end
 
   // Watchdog

@@ -631,12 +631,17 @@ task automatic write_latency_at(int unsigned value, output longint unsigned deco
     if (u_cmd.log[n].first == tb_symbol(27)) decode = u_cmd.log[n].decode_cycle;
 endtask
 
-task automatic clusters_over(longint first, longint last);
+task automatic clusters_over(longint first, longint last, int unsigned one_in = 3);
   for (longint c = first; c <= last; c++) begin
     wait_crossing(c - 3);
-    if ($urandom_range(2) == 0) random_cluster(c);
+    if ($urandom_range(one_in - 1) == 0) random_cluster(c);
   end
 endtask
+
+function automatic bit hit_in(longint c);
+  for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) if (longint'(u_fe.hits[n].crossing) == c) return 1;
+  return 0;
+endfunction
 
 // Triggers that select every crossing of [first, last], skipping the model's margin around V
 task automatic triggers_over(longint first, longint last, int unsigned latency, longint v, int unsigned step = 3);
@@ -661,16 +666,21 @@ task automatic test_latency_change();
 
   // accepted decrease 400 to 100, then triggers on hits from before the write
   fork
-    clusters_over(crossing + 8, crossing + 160);
+    clusters_over(crossing + 8, crossing + 440, 6);
     begin
-      wait_crossing(crossing + 120);
+      wait_crossing(crossing + 420);
       write_latency_at(100, decode);
     end
   join
   t = crossing_at(decode);
   read_reg(5'h01);
   triggers_over(t - 55, t + 40, 100, t - 399);
-  wait_crossing(t + 200);
+
+  // The decrease skips the expiry of stamps t - 407 to t - 108. When those
+  // stamps come round again, their old records must not come out.
+  for (longint s = t - 400; s <= t - 110; s++) if (hit_in(s) || s % 3 == 0) trigger(s + 1024 + 100);
+  clusters_over(t + 1024 - 400, t + 1024 - 110, 6);
+  wait_crossing(t + 1024 + 20);
   quiet();
 
   // accepted increase 100 to 400: crossings older than t - 99 are no longer valid
@@ -751,25 +761,41 @@ task automatic start_after_quiet(int unsigned latency);
   wait_crossing(start + 300 + latency + 20);
 endtask
 
-// The framer may take a few events in before PRBS mode holds it back, which
-// the specification leaves open. We take the number of events queued and of
-// data events from the stream, allow up to PRBS_SLACK above 64 and 32, and
-// check everything else against the model.
-localparam int unsigned PRBS_SLACK = 8;
+// In PRBS mode the framer's input FIFO takes exactly 8 event words, counted
+// at the observation point. An event of this test is a header and at most one
+// record in one data word, so the events that entered the framer whole are
+// known, and their slots and queue entries are free. The event builder can
+// also finish events that have not reached the framer, which the
+// specification leaves open, so both numbers are read from the stream and
+// may reach 64 + 8 and 32 + 8.
+localparam int unsigned FRAMER_FIFO_WORDS = 8;
 
-task automatic measure_prbs_capacity(int unsigned triggers);
+task automatic measure_prbs_capacity(int unsigned prbs_words);
+  int unsigned whole = 0;
+  int unsigned words = 0;
   int unsigned queued = 0;
   int unsigned data = 0;
   bit seen_lost = 0;
   for (int n = epoch_first_event; n < u_rx.events.size() && !seen_lost; n++) begin
+    if (u_rx.events[n].record_count > 1)
+      $fatal(1, "FAIL [%s seed %0d]: test setup: event %0d in PRBS mode has %0d records", setup, seed,
+             n - epoch_first_event, u_rx.events[n].record_count);
+    words += 1 + u_rx.events[n].record_count;
+    if (words <= prbs_words) whole++;
     queued++;
     if (!u_rx.events[n].dropped && !u_rx.events[n].incomplete) data++;
     seen_lost = u_rx.events[n].lost;
   end
-  $display("queue_full: %0d events queued in PRBS mode, %0d of them with data", queued, data);
-  if (!seen_lost || queued < 64 || queued > 64 + PRBS_SLACK || data < 32 || data > 32 + PRBS_SLACK)
-    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected 64 to %0d events queued and 32 to %0d with data in PRBS mode, the last with the lost flag, seen %0d queued (lost flag %0d) and %0d with data",
-           setup, seed, cycle, 64 + PRBS_SLACK, 32 + PRBS_SLACK, queued, seen_lost, data);
+  $display("queue_full: %0d words and %0d whole events entered the framer in PRBS mode, %0d events queued, %0d with data",
+           prbs_words, whole, queued, data);
+  if (prbs_words != FRAMER_FIFO_WORDS)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d event words to enter the framer in PRBS mode, seen %0d",
+           setup, seed, cycle, FRAMER_FIFO_WORDS, prbs_words);
+  if (!seen_lost || queued < EVENT_QUEUE_DEPTH + whole || queued > EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS ||
+      data < SLOTS + whole || data > SLOTS + FRAMER_FIFO_WORDS)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d to %0d events queued and %0d to %0d with data in PRBS mode, the last with the lost flag, seen %0d queued (lost flag %0d) and %0d with data",
+           setup, seed, cycle, EVENT_QUEUE_DEPTH + whole, EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS, SLOTS + whole,
+           SLOTS + FRAMER_FIFO_WORDS, queued, seen_lost, data);
   model.queue_capacity = queued;
   model.slot_capacity = data;
 endtask
@@ -778,6 +804,8 @@ endtask
 task automatic test_queue_full();
   int unsigned latency = 100;
   int unsigned triggers = 64 + 32 + 8;
+  int unsigned words_before;
+  int unsigned prbs_words;
   longint t;
   check_counter_rotation = 0;
   chip_reset();
@@ -788,6 +816,7 @@ task automatic test_queue_full();
   write_reg(5'h02, 16'(N_LANES - 1) | 16'h0004);
   u_cmd.wait_idle();
   u_rx.set_prbs(1);
+  words_before = framer_words.size();
   tick(200);
 
   // one hit in each selected crossing, four triggers to a frame
@@ -807,6 +836,7 @@ task automatic test_queue_full();
            u_rx.prbs_errors, u_rx.prbs_bits_checked);
 
   // back to frames: the receiver relocks and the queue drains
+  prbs_words = framer_words.size() - words_before;
   write_reg(5'h02, 16'(N_LANES - 1));
   u_cmd.wait_idle();
   u_rx.set_prbs(0);
@@ -817,7 +847,7 @@ task automatic test_queue_full();
   start_after_quiet(latency);
   read_counters();
   drain();
-  measure_prbs_capacity(triggers);
+  measure_prbs_capacity(prbs_words);
   check_epoch();
   expect_model(model.lost_cycles.size() == triggers - model.queue_capacity, $sformatf("model lost %0d triggers, expected %0d",
                                                                      model.lost_cycles.size(),
