@@ -39,6 +39,7 @@ module sgr_column
   localparam int unsigned ARBITER_GROUP_ROWS = 16;
   localparam int unsigned CTRL_W = $bits(matrix_ctrl_t);
   localparam int unsigned ROW_INDEX_W = (REGION_ROWS > 1) ? $clog2(REGION_ROWS) : 1;
+  localparam int unsigned LOCAL_W = $clog2(SEGMENT_ROWS);
 
   // Extra cycles we allow a region beyond its request timing, so a region
   // that settles o_req a little late still reads correctly.
@@ -82,6 +83,7 @@ module sgr_column
   logic [REGION_ROWS-1:0] region_grant;
   logic [REGION_ROWS-1:0] region_record_valid;
   region_record_t region_record[REGION_ROWS];
+  region_record_t segment_record[SEGMENTS][SEGMENT_ROWS];
   logic [REGION_ROWS-1:0] region_match;
   logic [REGION_ROWS-1:0] region_overflow;
   logic [REGION_ROWS-1:0][HITOR_LINES-1:0] region_hitor;
@@ -250,6 +252,19 @@ module sgr_column
     end
   end
 
+  // Records of each segment
+  // Each segment muxes only its own regions, so no record path runs the
+  // height of the column in one cycle.
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment_records
+    for (genvar local_row = 0; local_row < SEGMENT_ROWS; local_row++) begin : g_row
+      if (segment * SEGMENT_ROWS + local_row < REGION_ROWS) begin : g_present
+        assign segment_record[segment][local_row] = region_record[segment*SEGMENT_ROWS+local_row];
+      end else begin : g_absent
+        assign segment_record[segment][local_row] = '0;
+      end
+    end
+  end
+
   // Local record select, in step with the region record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,7 +302,8 @@ module sgr_column
       if (select_valid_r[segment]) begin
         down_row_r[segment] <= select_row_r[segment];
         down_slot_r[segment] <= select_slot_r[segment];
-        down_record_r[segment] <= region_record[ROW_INDEX_W'(select_row_r[segment])];
+        down_record_r[segment] <= segment_record[segment][LOCAL_W'(
+            select_row_r[segment] - ROW_W'(segment * SEGMENT_ROWS))];
       end else if (segment + 1 < SEGMENTS && down_valid_r[segment+1]) begin
         down_row_r[segment] <= down_row_r[segment+1];
         down_slot_r[segment] <= down_slot_r[segment+1];
