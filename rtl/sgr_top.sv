@@ -5,20 +5,20 @@
 module sgr_top
   import sgr_pkg::*;
 #(
-  parameter int unsigned REGION_COLS = 96,
-  parameter int unsigned REGION_ROWS = 80,
-  parameter int unsigned BUFFER_DEPTH = 12,
-  parameter int unsigned N_LANES = 4,
-  parameter int unsigned MAX_LATENCY = 511
+    parameter int unsigned REGION_COLS = 96,
+    parameter int unsigned REGION_ROWS = 80,
+    parameter int unsigned BUFFER_DEPTH = 12,
+    parameter int unsigned N_LANES = 4,
+    parameter int unsigned MAX_LATENCY = 511
 ) (
-  input  logic                                    i_clk,
-  input  logic                                    i_rst_n,
-  input  logic                                    i_bx_strobe,
-  input  logic [3:0]                              i_cmd_data,
-  input  logic                                    i_cmd_valid,
-  input  logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] i_disc,
-  output logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] o_inject,
-  output logic [N_LANES*8-1:0]                    o_lane_data
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_bx_strobe,
+    input  logic [                                      3:0] i_cmd_data,
+    input  logic                                             i_cmd_valid,
+    input  logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] i_disc,
+    output logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] o_inject,
+    output logic [                            N_LANES*8-1:0] o_lane_data
 );
 
   logic rst_n;
@@ -99,136 +99,136 @@ module sgr_top
 
   // Reset
   sgr_reset_sync u_reset_sync (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .o_rst_n(rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
   );
 
   // Crossing timing
   sgr_timing u_timing (
-    .i_clk         (i_clk),
-    .i_rst_n       (rst_n),
-    .i_bx_strobe   (i_bx_strobe),
-    .o_timing      (timing),
-    .o_strobe_error(strobe_error)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_bx_strobe   (i_bx_strobe),
+      .o_timing      (timing),
+      .o_strobe_error(strobe_error)
   );
 
   // Command decoder
   sgr_cmd_decoder u_decoder (
-    .i_clk           (i_clk),
-    .i_rst_n         (rst_n),
-    .i_cmd_data      (i_cmd_data),
-    .i_cmd_valid     (i_cmd_valid),
-    .i_timing        (timing),
-    .o_frame_valid   (frame_valid),
-    .o_frame         (frame),
-    .o_reg_cmd       (reg_cmd),
-    .o_gpulse_valid  (gpulse_valid),
-    .o_gpulse_targets(gpulse_targets),
-    .o_locked        (locked),
-    .o_cmd_error     (cmd_error),
-    .o_lock_loss     (lock_loss)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cmd_data      (i_cmd_data),
+      .i_cmd_valid     (i_cmd_valid),
+      .i_timing        (timing),
+      .o_frame_valid   (frame_valid),
+      .o_frame         (frame),
+      .o_reg_cmd       (reg_cmd),
+      .o_gpulse_valid  (gpulse_valid),
+      .o_gpulse_targets(gpulse_targets),
+      .o_locked        (locked),
+      .o_cmd_error     (cmd_error),
+      .o_lock_loss     (lock_loss)
   );
 
   // Trigger table, event queue and broadcast bus
   sgr_ttc #(
-    .MAX_LATENCY(MAX_LATENCY)
+      .MAX_LATENCY(MAX_LATENCY)
   ) u_ttc (
-    .i_clk               (i_clk),
-    .i_rst_n             (rst_n),
-    .i_timing            (timing),
-    .i_locked            (locked),
-    .i_frame_valid       (frame_valid),
-    .i_frame             (frame),
-    .i_latency           (latency),
-    .i_latency_wr_valid  (latency_wr_valid),
-    .i_latency_wr_data   (latency_wr_data),
-    .o_latency_wr_accept (latency_wr_accept),
-    .o_latency_wr_reject (latency_wr_reject),
-    .i_int_trig_valid    (int_trig_valid),
-    .i_int_trig_stamp    (int_trig_stamp),
-    .i_summary_valid     (summary_valid),
-    .i_summary           (summary),
-    .o_bx_start          (ttc_bx_start),
-    .o_stamp             (ttc_stamp),
-    .o_bcast             (bcast),
-    .o_clear             (clear),
-    .o_clear_busy        (clear_busy),
-    .o_event_valid       (event_valid),
-    .o_event             (event_entry),
-    .i_event_ready       (event_ready),
-    .i_slot_release_valid(slot_release_valid),
-    .i_slot_release      (slot_release),
-    .o_cnt_trigger       (cnt_trigger),
-    .o_cnt_dropped       (cnt_dropped),
-    .o_cnt_lost          (cnt_lost),
-    .o_cnt_incomplete    (cnt_incomplete)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_timing            (timing),
+      .i_locked            (locked),
+      .i_frame_valid       (frame_valid),
+      .i_frame             (frame),
+      .i_latency           (latency),
+      .i_latency_wr_valid  (latency_wr_valid),
+      .i_latency_wr_data   (latency_wr_data),
+      .o_latency_wr_accept (latency_wr_accept),
+      .o_latency_wr_reject (latency_wr_reject),
+      .i_int_trig_valid    (int_trig_valid),
+      .i_int_trig_stamp    (int_trig_stamp),
+      .i_summary_valid     (summary_valid),
+      .i_summary           (summary),
+      .o_bx_start          (ttc_bx_start),
+      .o_stamp             (ttc_stamp),
+      .o_bcast             (bcast),
+      .o_clear             (clear),
+      .o_clear_busy        (clear_busy),
+      .o_event_valid       (event_valid),
+      .o_event             (event_entry),
+      .i_event_ready       (event_ready),
+      .i_slot_release_valid(slot_release_valid),
+      .i_slot_release      (slot_release),
+      .o_cnt_trigger       (cnt_trigger),
+      .o_cnt_dropped       (cnt_dropped),
+      .o_cnt_lost          (cnt_lost),
+      .o_cnt_incomplete    (cnt_incomplete)
   );
 
   // Injection and self-trigger
   sgr_inject u_inject (
-    .i_clk           (i_clk),
-    .i_rst_n         (rst_n),
-    .i_timing        (timing),
-    .i_frame_valid   (frame_valid),
-    .i_frame         (frame),
-    .i_clear         (clear),
-    .i_inj_conf      (inj_conf),
-    .i_ctrl          (ctrl),
-    .i_selftrig_table(selftrig_table),
-    .i_summary_valid (summary_valid),
-    .i_summary       (summary),
-    .o_inject        (inject_strobe),
-    .o_int_trig_valid(int_trig_valid),
-    .o_int_trig_stamp(int_trig_stamp)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_timing        (timing),
+      .i_frame_valid   (frame_valid),
+      .i_frame         (frame),
+      .i_clear         (clear),
+      .i_inj_conf      (inj_conf),
+      .i_ctrl          (ctrl),
+      .i_selftrig_table(selftrig_table),
+      .i_summary_valid (summary_valid),
+      .i_summary       (summary),
+      .o_inject        (inject_strobe),
+      .o_int_trig_valid(int_trig_valid),
+      .o_int_trig_stamp(int_trig_stamp)
   );
 
   // Registers, counters and pixel configuration
   sgr_config #(
-    .REGION_COLS(REGION_COLS),
-    .REGION_ROWS(REGION_ROWS),
-    .N_LANES    (N_LANES),
-    .MAX_LATENCY(MAX_LATENCY)
+      .REGION_COLS(REGION_COLS),
+      .REGION_ROWS(REGION_ROWS),
+      .N_LANES    (N_LANES),
+      .MAX_LATENCY(MAX_LATENCY)
   ) u_config (
-    .i_clk               (i_clk),
-    .i_rst_n             (rst_n),
-    .i_reg_cmd           (reg_cmd),
-    .i_gpulse_valid      (gpulse_valid),
-    .i_gpulse_targets    (gpulse_targets),
-    .i_locked            (locked),
-    .i_clear_busy        (clear_busy),
-    .o_latency           (latency),
-    .o_latency_wr_valid  (latency_wr_valid),
-    .o_latency_wr_data   (latency_wr_data),
-    .i_latency_wr_accept (latency_wr_accept),
-    .i_latency_wr_reject (latency_wr_reject),
-    .o_ctrl              (ctrl),
-    .o_service_ratio     (service_ratio),
-    .o_inj_conf          (inj_conf),
-    .o_selftrig_table    (selftrig_table),
-    .o_cfg_shift         (cfg_shift),
-    .o_cfg_recirculate   (cfg_recirculate),
-    .o_cfg_din           (cfg_din),
-    .o_cfg_load          (cfg_load),
-    .o_cfg_capture       (cfg_capture),
-    .o_cfg_all           (cfg_all),
-    .o_cfg_col           (cfg_col),
-    .i_cfg_dout          (cfg_dout),
-    .o_reply_valid       (reply_valid),
-    .o_reply             (reply),
-    .i_reply_drop        (reply_drop),
-    .i_cnt_cmd_error     (cmd_error),
-    .i_cnt_lock_loss     (lock_loss),
-    .i_cnt_strobe_error  (strobe_error),
-    .i_cnt_trigger       (cnt_trigger),
-    .i_cnt_dropped       (cnt_dropped),
-    .i_cnt_lost          (cnt_lost),
-    .i_cnt_incomplete    (cnt_incomplete),
-    .i_cnt_truncated     (cnt_truncated),
-    .i_cnt_internal_error(cnt_internal_error),
-    .i_summary_valid     (summary_valid),
-    .i_summary           (summary),
-    .o_counters          (counters)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_reg_cmd           (reg_cmd),
+      .i_gpulse_valid      (gpulse_valid),
+      .i_gpulse_targets    (gpulse_targets),
+      .i_locked            (locked),
+      .i_clear_busy        (clear_busy),
+      .o_latency           (latency),
+      .o_latency_wr_valid  (latency_wr_valid),
+      .o_latency_wr_data   (latency_wr_data),
+      .i_latency_wr_accept (latency_wr_accept),
+      .i_latency_wr_reject (latency_wr_reject),
+      .o_ctrl              (ctrl),
+      .o_service_ratio     (service_ratio),
+      .o_inj_conf          (inj_conf),
+      .o_selftrig_table    (selftrig_table),
+      .o_cfg_shift         (cfg_shift),
+      .o_cfg_recirculate   (cfg_recirculate),
+      .o_cfg_din           (cfg_din),
+      .o_cfg_load          (cfg_load),
+      .o_cfg_capture       (cfg_capture),
+      .o_cfg_all           (cfg_all),
+      .o_cfg_col           (cfg_col),
+      .i_cfg_dout          (cfg_dout),
+      .o_reply_valid       (reply_valid),
+      .o_reply             (reply),
+      .i_reply_drop        (reply_drop),
+      .i_cnt_cmd_error     (cmd_error),
+      .i_cnt_lock_loss     (lock_loss),
+      .i_cnt_strobe_error  (strobe_error),
+      .i_cnt_trigger       (cnt_trigger),
+      .i_cnt_dropped       (cnt_dropped),
+      .i_cnt_lost          (cnt_lost),
+      .i_cnt_incomplete    (cnt_incomplete),
+      .i_cnt_truncated     (cnt_truncated),
+      .i_cnt_internal_error(cnt_internal_error),
+      .i_summary_valid     (summary_valid),
+      .i_summary           (summary),
+      .o_counters          (counters)
   );
 
   // Matrix control bundle
@@ -250,80 +250,88 @@ module sgr_top
 
   // Pixel matrix
   sgr_matrix #(
-    .REGION_COLS (REGION_COLS),
-    .REGION_ROWS (REGION_ROWS),
-    .BUFFER_DEPTH(BUFFER_DEPTH),
-    .MAX_LATENCY (MAX_LATENCY)
+      .REGION_COLS (REGION_COLS),
+      .REGION_ROWS (REGION_ROWS),
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .MAX_LATENCY (MAX_LATENCY)
   ) u_matrix (
-    .i_clk          (i_clk),
-    .i_rst_n        (rst_n),
-    .i_ctrl         (matrix_ctrl),
-    .i_disc         (i_disc),
-    .o_inject       (o_inject),
-    .o_cfg_dout     (cfg_dout),
-    .o_col_valid    (col_valid),
-    .o_col_record   (col_record),
-    .i_col_ready    (col_ready),
-    .o_col_passed   (col_passed),
-    .o_count_valid  (col_count_valid),
-    .o_col_count    (col_count),
-    .o_summary_valid(summary_valid),
-    .o_summary      (summary)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_ctrl         (matrix_ctrl),
+      .i_disc         (i_disc),
+      .o_inject       (o_inject),
+      .o_cfg_dout     (cfg_dout),
+      .o_col_valid    (col_valid),
+      .o_col_record   (col_record),
+      .i_col_ready    (col_ready),
+      .o_col_passed   (col_passed),
+      .o_count_valid  (col_count_valid),
+      .o_col_count    (col_count),
+      .o_summary_valid(summary_valid),
+      .o_summary      (summary)
   );
 
   // Event builder
   sgr_event_builder #(
-    .REGION_COLS(REGION_COLS)
+      .REGION_COLS(REGION_COLS)
   ) u_builder (
-    .i_clk               (i_clk),
-    .i_rst_n             (rst_n),
-    .i_clear             (clear),
-    .i_event_valid       (event_valid),
-    .i_event             (event_entry),
-    .o_event_ready       (event_ready),
-    .i_col_valid         (col_valid),
-    .i_col_record        (col_record),
-    .o_col_ready         (col_ready),
-    .i_col_passed        (col_passed),
-    .i_count_valid       (col_count_valid),
-    .i_col_count         (col_count),
-    .o_slot_release_valid(slot_release_valid),
-    .o_slot_release      (slot_release),
-    .o_item_valid        (item_valid),
-    .o_item              (item),
-    .i_item_ready        (item_ready),
-    .o_cnt_truncated     (cnt_truncated),
-    .o_cnt_internal_error(cnt_internal_error)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_clear             (clear),
+      .i_event_valid       (event_valid),
+      .i_event             (event_entry),
+      .o_event_ready       (event_ready),
+      .i_col_valid         (col_valid),
+      .i_col_record        (col_record),
+      .o_col_ready         (col_ready),
+      .i_col_passed        (col_passed),
+      .i_count_valid       (col_count_valid),
+      .i_col_count         (col_count),
+      .o_slot_release_valid(slot_release_valid),
+      .o_slot_release      (slot_release),
+      .o_item_valid        (item_valid),
+      .o_item              (item),
+      .i_item_ready        (item_ready),
+      .o_cnt_truncated     (cnt_truncated),
+      .o_cnt_internal_error(cnt_internal_error)
   );
 
   // Hit encoder
   sgr_hit_encoder u_encoder (
-    .i_clk       (i_clk),
-    .i_rst_n     (rst_n),
-    .i_item_valid(item_valid),
-    .i_item      (item),
-    .o_item_ready(item_ready),
-    .o_word_valid(word_valid),
-    .o_word      (word),
-    .i_word_ready(word_ready)
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_item_valid(item_valid),
+      .i_item      (item),
+      .o_item_ready(item_ready),
+      .o_word_valid(word_valid),
+      .o_word      (word),
+      .i_word_ready(word_ready)
   );
 
   // Output framer
   sgr_framer #(
-    .N_LANES(N_LANES)
+      .N_LANES(N_LANES)
   ) u_framer (
-    .i_clk          (i_clk),
-    .i_rst_n        (rst_n),
-    .i_word_valid   (word_valid),
-    .i_word         (word),
-    .o_word_ready   (word_ready),
-    .i_reply_valid  (reply_valid),
-    .i_reply        (reply),
-    .o_reply_drop   (reply_drop),
-    .i_counters     (counters),
-    .i_ctrl         (ctrl),
-    .i_service_ratio(service_ratio),
-    .o_lane_data    (o_lane_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_word_valid   (word_valid),
+      .i_word         (word),
+      .o_word_ready   (word_ready),
+      .i_reply_valid  (reply_valid),
+      .i_reply        (reply),
+      .o_reply_drop   (reply_drop),
+      .i_counters     (counters),
+      .i_ctrl         (ctrl),
+      .i_service_ratio(service_ratio),
+      .o_lane_data    (o_lane_data)
   );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_lanes_quiet_in_reset :
+  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_lane_data == '0);
+  a_no_inject_in_reset :
+  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_inject == '0);
+`endif
 
 endmodule

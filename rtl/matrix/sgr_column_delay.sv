@@ -31,4 +31,14 @@ module sgr_column_delay #(
     assign o_data = stage_r[STAGES-1];
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  if (STAGES > 0) begin : g_check
+    a_first_stage :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 g_stages.stage_r[0] == $past(
+        i_data
+    ));
+  end
+`endif
+
 endmodule

@@ -65,4 +65,11 @@ module sgr_column_sum #(
       .o_data (o_sum)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
+  a_zero_in_zero_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_values == '0) [* LATENCY + 1] |-> o_sum == '0);
+`endif
+
 endmodule

@@ -87,4 +87,10 @@ module sgr_column_tally #(
       .o_data (o_count)
   );
 
+  // Assertions
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_W'(REGION_ROWS));
+`endif
+
 endmodule

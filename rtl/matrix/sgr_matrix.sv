@@ -141,4 +141,14 @@ module sgr_matrix
     o_summary.hitor = hitor_aligned;
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  a_count_after_trigger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctrl.bcast.kind == BCAST_TRIGGER |-> ##MATCH_COUNT_DELAY o_count_valid);
+  a_summary_after_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctrl.bx_start |-> ##SUMMARY_DELAY o_summary_valid);
+`endif
+
 endmodule
