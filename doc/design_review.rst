@@ -172,8 +172,8 @@ These are the faults that were shown with a case.
    * - Each column segment selected its record with the full row index,
        building a mux over every region of the column.
      - timing
-     - Not fixed yet, listed in the README.
-     - none
+     - Each segment muxes only its own regions.
+     - ``column`` unit runs at 4, 40 and 80 rows.
    * - Two chained 32-bit adders and two mux levels in the first trigger
        control stage.
      - timing

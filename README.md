@@ -67,9 +67,21 @@ Yosys with `read_slang`, Python 3 and GNU make.
 
 | Figure | Target | Measured | Make target (run) |
 |---|---|---|---|
-| Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | MEASURED_LATENCY | `make test` (`top.empty_latency_4x4`) |
-| Encoded size of a rate-test cluster record | at most 40 bits on average | MEASURED_BITS | `make test` (`encoder.smooth`) |
+| Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
+| Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.8 with event padding) | `make test` (`encoder.smooth`) |
+| Rate point: 99.9% of hits read out, no trigger dropped, 48 x 40 regions | as stated | not measured (see known issues) | none yet |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a check that is not met or not built, with its reason.
+
+- The rate test at 48 x 40 regions (0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers) is not built. Verilator 5.052 generates separate code for every region instance, and the current top-level testbench spends most of its time in the reference model, so a 48 x 40 run of 240,000 cycles takes about 9 minutes after a 2-minute build even with the column compiled as a hierarchical block. The model and the testbench must get faster first.
+- No top-level test runs at full size (96 x 80 regions, four lanes). The largest top-level builds are 4 x 8 with four lanes and 8 x 4 with two lanes.
+- Verilator lints the 96 x 4 and 4 x 80 builds instead of 96 x 80 and 48 x 40, because it needs about 0.13 s per region (over 15 minutes at full size). slang reads every build whole.
+- Yosys elaborates the larger builds with the region and the column read as black boxes, each of them elaborated whole at full-size parameters (`syn/elab_builds`), because it elaborates every region instance on its own.
+- `make pnr` and `make synth` are not built, so no timing at 2.78 ns has been measured. The RTL review found and fixed three long paths (the merge handshake, the column record mux and the first trigger control stage), but nothing has been timed.
+- The gate-level test started from X in Icarus is not built. The upset test on a synthesized netlist (`tmrnet`) uses a generic Yosys netlist of the configuration, not the ASAP7 netlist.
+- The coverage and formal targets are not built yet.
+- Mutant M21 is waived as equivalent: the extra generate iteration indexes past both packed lane arrays, so the added lane reads and drives nothing.
+- The top-level reference model accepts bounds where only the design's timing decides an outcome. With a full event queue it accepts up to 8 more queued events and data events than 64 and 32, because the builder and the framer hold a few events that the specification does not count (see `doc/test_plan.rst`).
+- The top-level testbench turns assertions off for the first four cycles of power-up, while the reset synchronizer still holds its random initial state.
