@@ -52,18 +52,18 @@ Regions are addressed by column ``0 .. REGION_COLS-1`` and row
 Ports
 -----
 
-================ ========================= ==== ============================================================
-Port             Width                     Dir  Function
-================ ========================= ==== ============================================================
-i_clk            1                         in   Core clock, 360 MHz
-i_rst_n          1                         in   Chip reset, active low, synchronized inside
-i_bx_strobe      1                         in   High for one cycle in nine, phase 0 of each crossing
-i_cmd_data       4                         in   Command nibble, one per crossing
-i_cmd_valid      1                         in   Marks the cycle of each nibble, one cycle per crossing
-i_disc           REGION_COLS*REGION_ROWS*16 in   Discriminator output per pixel
-o_inject         REGION_COLS*REGION_ROWS*16 out  Injection pulse per pixel
-o_lane_data      N_LANES*8                 out  Parallel word of each lane serializer, every cycle
-================ ========================= ==== ============================================================
+=========== ========================== === ======================================================
+Port        Width                      Dir Function
+=========== ========================== === ======================================================
+i_clk       1                          in  Core clock, 360 MHz
+i_rst_n     1                          in  Chip reset, active low, synchronized inside
+i_bx_strobe 1                          in  High for one cycle in nine, phase 0 of each crossing
+i_cmd_data  4                          in  Command nibble, one per crossing
+i_cmd_valid 1                          in  Marks the cycle of each nibble, one cycle per crossing
+i_disc      REGION_COLS*REGION_ROWS*16 in  Discriminator output per pixel
+o_inject    REGION_COLS*REGION_ROWS*16 out Injection pulse per pixel
+o_lane_data N_LANES*8                  out Parallel word of each lane serializer, every cycle
+=========== ========================== === ======================================================
 
 Pixel ``p`` of the region in column ``x`` and row ``y`` is bit
 ``16 (x REGION_ROWS + y) + p`` of ``i_disc`` and ``o_inject``. Lane ``l`` is
@@ -262,34 +262,34 @@ copies with majority voting. A copy that disagrees with the vote is rewritten
 in the next cycle, and each cycle in which a register has a disagreeing copy
 adds one to ``CNT_TMR_CORRECTIONS``. Reserved bits read as 0 and ignore writes.
 
-======= ================== ======== ====== ================ =================================================
-Address Name               Access   TMR    Reset            Fields
-======= ================== ======== ====== ================ =================================================
-0x00    CHIP_ID            RO       no     0x5347           identification
-0x01    LATENCY            RW       yes    min(400, MAX_L)  8:0 latency ``L`` in crossings
-0x02    CTRL               RW       yes    N_LANES-1        1:0 active lanes minus 1, 2 PRBS mode,
-                                                            3 injection auto-trigger, 4 self-trigger enable
-0x03    SERVICE_RATIO      RW       yes    64               15:0 ``R``, one logical frame in ``R`` is a service frame
-0x04    INJ_CONF           RW       yes    0x0010           7:0 delay in crossings, 15:12 phase
-0x05    SELFTRIG           RW       yes    0x0000           15:0 self-trigger truth table
-0x06    PIXCFG_CTRL        RW       yes    0x0000           6:0 column, 7 all columns
-0x07    PIXCFG_DATA        RW       no     (none)           15:0 16 chain bits in or out
-0x08    STATUS             RO       no     0x0000           0 locked, 1 latency write rejected (sticky),
-                                                            2 clear in progress, 3 pixel configuration busy
-0x10    CNT_TRIGGERS       RO       no     0                events queued
-0x11    CNT_DROPPED        RO       no     0                events flagged dropped
-0x12    CNT_LOST           RO       no     0                triggers lost to a full event queue
-0x13    CNT_INCOMPLETE     RO       no     0                events flagged incomplete
-0x14    CNT_LOST_RECORDS   RO       no     0                records lost to full region buffers
-0x15    CNT_TRUNCATED      RO       no     0                events truncated
-0x16    CNT_CMD_ERRORS     RO       no     0                command errors
-0x17    CNT_LOCK_LOSSES    RO       no     0                lock losses
-0x18    CNT_TMR_CORRECTIONS RO      no     0                TMR corrections
-0x19    CNT_STROBE_ERRORS  RO       no     0                strobe errors
-0x1A    CNT_LATENCY_REJECTS RO      no     0                rejected latency writes
-0x1B    CNT_INTERNAL_ERRORS RO      no     0                record count mismatches
-0x1C    CNT_REPLY_DROPS    RO       no     0                register reads dropped on a full reply FIFO
-======= ================== ======== ====== ================ =================================================
+======= =================== ====== === =============== =========================================================
+Address Name                Access TMR Reset           Fields
+======= =================== ====== === =============== =========================================================
+0x00    CHIP_ID             RO     no  0x5347          identification
+0x01    LATENCY             RW     yes min(400, MAX_L) 8:0 latency ``L`` in crossings
+0x02    CTRL                RW     yes N_LANES-1       1:0 active lanes minus 1, 2 PRBS mode,
+                                                       3 injection auto-trigger, 4 self-trigger enable
+0x03    SERVICE_RATIO       RW     yes 64              15:0 ``R``, one logical frame in ``R`` is a service frame
+0x04    INJ_CONF            RW     yes 0x0010          7:0 delay in crossings, 15:12 phase
+0x05    SELFTRIG            RW     yes 0x0000          15:0 self-trigger truth table
+0x06    PIXCFG_CTRL         RW     yes 0x0000          6:0 column, 7 all columns
+0x07    PIXCFG_DATA         RW     no  (none)          15:0 16 chain bits in or out
+0x08    STATUS              RO     no  0x0000          0 locked, 1 latency write rejected (sticky),
+                                                       2 clear in progress, 3 pixel configuration busy
+0x10    CNT_TRIGGERS        RO     no  0               events queued
+0x11    CNT_DROPPED         RO     no  0               events flagged dropped
+0x12    CNT_LOST            RO     no  0               triggers lost to a full event queue
+0x13    CNT_INCOMPLETE      RO     no  0               events flagged incomplete
+0x14    CNT_LOST_RECORDS    RO     no  0               records lost to full region buffers
+0x15    CNT_TRUNCATED       RO     no  0               events truncated
+0x16    CNT_CMD_ERRORS      RO     no  0               command errors
+0x17    CNT_LOCK_LOSSES     RO     no  0               lock losses
+0x18    CNT_TMR_CORRECTIONS RO     no  0               TMR corrections
+0x19    CNT_STROBE_ERRORS   RO     no  0               strobe errors
+0x1A    CNT_LATENCY_REJECTS RO     no  0               rejected latency writes
+0x1B    CNT_INTERNAL_ERRORS RO     no  0               record count mismatches
+0x1C    CNT_REPLY_DROPS     RO     no  0               register reads dropped on a full reply FIFO
+======= =================== ====== === =============== =========================================================
 
 Counters saturate at 0xFFFF. ``CNT_LOST_RECORDS`` adds the number of records
 lost in a crossing. The C header ``sw/sgr_regs.h`` gives the same map.
@@ -503,15 +503,15 @@ The link sends 66-bit frames ``{sync[1:0], payload[63:0]}``. A data frame has
 sync ``01`` and carries one event data word. A control frame has sync ``10``
 and bits 63:62 of its payload give its type:
 
-==== =========== =======================================================
-Type Frame       Payload
-==== =========== =======================================================
-00   idle        all other bits 0
+==== ============ =======================================================
+Type Frame        Payload
+==== ============ =======================================================
+00   idle         all other bits 0
 01   event header the header word
-10   service     61 reply (1) or monitoring counter (0), 24:20 address,
-                 15:0 value, other bits 0
-11   alignment   all other bits 0
-==== =========== =======================================================
+10   service      61 reply (1) or monitoring counter (0), 24:20 address,
+                  15:0 value, other bits 0
+11   alignment    all other bits 0
+==== ============ =======================================================
 
 Frame scheduling
 ~~~~~~~~~~~~~~~~
@@ -612,8 +612,10 @@ External and internal trigger at one crossing            One event, external tag
 BCR flag and triggers in one frame                       BCR first, all four triggers use the new base
 ECR and a trigger                                        Different frames, handled in frame order
 Latency write and a trigger in flight                    Write rejected
-Clear and an event being sent                            Event ends at once, queued headers become dropped
-Clear and triggers during it                             Events flagged incomplete
+Clear and an event being sent                            Event ends at once, queued data events become dropped
+Clear and triggers during it                             Events flagged incomplete, including the internal
+                                                         triggers of the clear frame's own crossings
+Clear and a pending injection                            Injection cancelled
 Two register reads and one free reply entry              First queued, second dropped and counted
 Register write and the same register's TMR correction    Write wins
 Global pulse counter clear and a counter increment       Clear wins in that cycle
