@@ -42,7 +42,7 @@ First review
      - Oldest valid crossing ``V``. Older selections become header-only events
        flagged incomplete.
      - ``ttc`` unit test and top-level ``clear_4x4``, ``reset_4x4`` and
-       ``latency_change_4x4``.
+       ``latency_change_4x4``. They pass.
    * - A trigger that found a free slot but a full event queue was broadcast,
        and its records blocked the column FIFOs with no header.
      - high
@@ -129,7 +129,7 @@ Second review
      - A latency write sets ``V`` to the later of ``V`` and
        ``t - L_old + 1``. Only reset moves it back.
      - ``ttc`` unit test (two latency writes) and top-level
-       ``latency_change_4x4``.
+       ``latency_change_4x4``. They pass.
    * - Reading back the pixel configuration shifts the live masks, so hits
        are lost while it runs.
      - high

@@ -137,6 +137,14 @@ module tb_calib
     $finish;
   end
 
+  // The design's assertions see random state until the first reset has
+  // passed the reset synchronizer, so they are held off for four cycles.
+  initial begin
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > max_cycles)
