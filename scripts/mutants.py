@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -116,7 +117,7 @@ def draw(args):
     for unit, (test, patterns) in units.items():
         for pattern in patterns:
             for path in sorted(os.path.relpath(p, ROOT) for p in
-                               __import__("glob").glob(os.path.join(ROOT, pattern))):
+                               glob.glob(os.path.join(ROOT, pattern))):
                 for cand in candidate_lines(path):
                     if (cand[0], str(cand[1])) not in taken:
                         per_kind[cand[3]].append((unit, test) + cand)
