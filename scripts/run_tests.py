@@ -32,7 +32,13 @@ def read_runs(path):
             name, overrides, plusargs = fields[0], fields[1], fields[2:]
             overrides = [] if overrides == "-" else overrides.split(",")
             plusargs = [] if plusargs == ["-"] else plusargs
-            runs.append((name, overrides, plusargs))
+            # timeout=SECONDS among the plusargs is the runner's own, for long runs
+            timeout = None
+            for arg in list(plusargs):
+                if arg.startswith("timeout="):
+                    timeout = int(arg.split("=", 1)[1])
+                    plusargs.remove(arg)
+            runs.append((name, overrides, plusargs, timeout))
     return runs
 
 
@@ -128,11 +134,12 @@ def main():
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
-        for name, overrides, plusargs in read_runs(runs_file):
+        for name, overrides, plusargs, timeout in read_runs(runs_file):
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
-            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
+            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs),
+                         timeout or args.timeout))
     if not jobs:
         print("no test matched")
         print("0 passed, 1 failed")
@@ -165,13 +172,13 @@ def main():
         results = {}
         futures = {}
         for job in jobs:
-            suite, top, filelist, overrides, name, plusargs = job
+            suite, top, filelist, overrides, name, plusargs, timeout = job
             ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
             if not ok:
                 results[job] = (False, 0.0, "build failed")
                 continue
             log = os.path.join(BUILD, f"{suite}.{name}.log")
-            futures[job] = (pool.submit(run, binary, list(plusargs), log, args.timeout), log)
+            futures[job] = (pool.submit(run, binary, list(plusargs), log, timeout), log)
         for job, (future, log) in futures.items():
             passed, seconds = future.result()
             results[job] = (passed, seconds, os.path.relpath(log, ROOT))

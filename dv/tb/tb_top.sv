@@ -147,5 +147,6 @@ module tb_top
   end
 
 `include "sgr_tests.svh"
+`include "sgr_rate_tests.svh"
 
 endmodule

@@ -899,6 +899,8 @@ task automatic run_test(string name);
     "latency_change": test_latency_change();
     "queue_full": test_queue_full();
     "stamp_wrap": test_stamp_wrap();
+    "rate": test_rate();
+    "column_burst": test_column_burst();
     default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
   endcase
 endtask
