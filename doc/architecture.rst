@@ -460,9 +460,10 @@ use, a bit in the trigger map or an internal trigger on its way.
 Events and slots
 ~~~~~~~~~~~~~~~~
 
-``o_event`` leaves the 64-entry event queue in trigger order. The event
-builder returns each slot with ``i_slot_release_valid`` when the event's
-records have all been merged, in slot order. Slots are taken from a ring, so
+``o_event`` leaves the 64-entry event queue in trigger order. An entry is
+pushed in the decision cycle and popped when the event builder takes the
+header. The event builder returns each slot with ``i_slot_release_valid`` when
+the event's records have all been merged, in slot order. Slots are taken from a ring, so
 they are used and returned in order.
 
 Clear
@@ -616,10 +617,19 @@ differ from the sum.
 
 Clear ends the event being merged at once. At most the two records already in
 the item FIFO go ahead of its ``ENC_END``, and its slot is not returned,
-because the TTC frees all slots at the end of the clear. While clear is high
+because the TTC frees all slots at the end of the clear. If the item FIFO is
+full when clear rises, the builder leaves the merge and pushes ``ENC_END`` as
+soon as there is room. It must not wait in the merge state, because in PRBS
+mode the encoder can stay stalled for the whole clear, and the slot pointer
+of the cut event would then match records of the new slot ring. While clear is high
 the builder takes and drops every column record (which covers the cycles before
 the columns see the clear), flushes the sum pipeline, the count FIFO and the
 merge tree, and treats each event it takes as header-only.
+
+In PRBS mode (``i_hold``, CTRL bit 2) the builder takes no event, so every
+event keeps its queue entry and its slot. The input is registered, so
+``o_event_ready`` falls in the cycle after CTRL changes. An event already
+taken goes on until the framer's input FIFO is full.
 
 ``o_event_ready``, ``o_col_ready`` and ``o_item_ready`` are low in reset, and
 the first cycle after reset accepts.

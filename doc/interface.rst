@@ -333,8 +333,14 @@ crossing:
    every record of crossing ``s``.
 
 The overflow flag is set on every event that is not incomplete when a record
-of crossing ``s`` was lost. A slot is returned only when its event has been
-sent whole. Events leave in trigger order, header-only events included.
+of crossing ``s`` was lost. Events leave in trigger order, header-only events
+included.
+
+An event holds its entry of the event queue from the cycle its trigger is
+taken until the event builder takes its header from the queue. A data event
+holds its slot from the same cycle until the event builder ends it, once the
+last of its records has been merged. While PRBS mode is on the builder takes
+no event, so the queue and the slots fill (see PRBS).
 
 Oldest valid crossing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -363,10 +369,11 @@ Clear
 
 A clear empties every region buffer, column FIFO and the event builder. It
 starts within two cycles of the decode of its frame and ends with the 16th
-crossing that starts after that. Data events queued before the clear whose header
-has not left are sent as header-only events flagged dropped and counted. The event being sent ends at
-once, so it carries fewer records than its header says. Slots are all returned
-when the clear ends, ``V`` is set as above, and triggers whose selected crossing
+crossing that starts after that. Data events queued before the clear whose
+header has not left are sent as header-only events flagged dropped, and each
+is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
+after the mode ends. The event being sent ends at once, so it carries fewer
+records than its header says. Slots are all returned when the clear ends, ``V`` is set as above, and triggers whose selected crossing
 is older become incomplete events. Overflow history and internal trigger map
 are emptied.
 
@@ -554,10 +561,23 @@ In PRBS mode each lane sends the PRBS-31 sequence ``x^31 + x^28 + 1`` instead
 of frames, 8 bits a cycle with the first in bit 7. Each bit is the XOR of the
 bits 28 and 31 before it, and the 31 bits before the first one count as ones,
 so the sequence starts with 28 zeros. The generator restarts so when PRBS mode
-is entered, and every lane sends the same sequence. Meanwhile the framer sends
-no event word and no reply, and its input FIFO holds up to 8 event words, so
-the event builder stalls behind it. When PRBS mode ends the framed stream
-resumes, and the receiver must find block lock again.
+is entered, and every lane sends the same sequence.
+
+Meanwhile the framer sends no event word and no reply, and the event builder
+takes no event from the queue. It stops within three cycles after the decode
+of the write that sets PRBS mode and starts again within three cycles after the
+decode of the write that clears it. Triggers go on under the rules of *Trigger
+control*, so queued events keep their entries and data events keep their
+slots. For example, when PRBS mode is turned on with no event queued or being
+built, exactly 64 events are queued and the 65th and later triggers are lost.
+Exactly 32 of the queued events hold slots, and each later trigger that would
+take a slot becomes a header-only event flagged dropped. An event that the
+builder took before PRBS mode came on goes on only as far as the framer's
+8-word input FIFO allows, so it can keep its slot until PRBS mode ends.
+
+When PRBS mode ends the builder resumes with the oldest queued event, with
+nothing lost or reordered. The framed stream resumes and the receiver must
+find block lock again.
 
 Observation points
 ------------------
@@ -623,6 +643,9 @@ New hit and a full region buffer of matched records      Record lost, overflow c
 Reply and event word for one frame slot                  Event word first, reply waits for a free slot
 Service slot and a waiting reply                         Reply goes out in the service frame
 Injection frame while an injection is pending            Second ignored
+Triggers in PRBS mode                                    Events wait in the queue with their slots, later
+                                                         triggers lost or dropped (see PRBS)
+Clear in PRBS mode                                       Queued data events leave dropped after the mode ends
 Readout of a record and the write of its ToT             Cannot meet: ToT is final 16 crossings after the hit,
                                                          and the latency is at least 32
 ======================================================== ==========================================================

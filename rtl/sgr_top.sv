@@ -278,6 +278,7 @@ module sgr_top
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
       .i_clear             (clear),
+      .i_hold              (ctrl.prbs_enable),
       .i_event_valid       (event_valid),
       .i_event             (event_entry),
       .o_event_ready       (event_ready),

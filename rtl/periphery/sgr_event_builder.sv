@@ -4,7 +4,8 @@
 // header leaves as soon as that sum is there. The records are merged from the
 // column FIFOs, and the event ends and its slot is returned only when every
 // column has passed the slot and no record of it is left in a column head or
-// in the merge tree.
+// in the merge tree. While the link is in PRBS mode no event is taken, so
+// events keep their queue entries and slots until the mode ends.
 module sgr_event_builder
   import sgr_pkg::*;
 #(
@@ -13,6 +14,7 @@ module sgr_event_builder
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
     input  logic                                            i_clear,
+    input  logic                                            i_hold,
     input  logic                                            i_event_valid,
     input  event_entry_t                                    i_event,
     output logic                                            o_event_ready,
@@ -83,15 +85,24 @@ module sgr_event_builder
   );
 
   // Event selection
+  logic hold_r;
   logic header_only;
   logic take_event;
   logic item_ready;
   logic truncate;
   header_t header;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= i_hold;
+    end
+  end
+
   assign header_only = !i_event.has_slot || i_clear;
   assign truncate = (count_head > EVENT_COUNT_W'(MAX_RECORDS));
-  assign o_event_ready = i_rst_n && (state_r == ST_IDLE) && item_ready &&
+  assign o_event_ready = i_rst_n && !hold_r && (state_r == ST_IDLE) && item_ready &&
       (header_only || count_valid);
   assign take_event = i_event_valid && o_event_ready;
   assign count_pop = take_event && !header_only;
@@ -232,6 +243,8 @@ module sgr_event_builder
       ST_MERGE: begin
         if (close_data || close_clear) begin
           state_nxt = ST_IDLE;
+        end else if (i_clear) begin
+          state_nxt = ST_CLOSE;
         end
       end
       ST_CLOSE: begin
@@ -375,6 +388,8 @@ module sgr_event_builder
   ));
   a_item_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) item_push |-> item_ready);
+  a_clear_ends_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> state_r != ST_MERGE);
   a_end_after_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_data |-> !merge_valid);
 `endif

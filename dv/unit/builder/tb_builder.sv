@@ -15,6 +15,7 @@ module tb_builder;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
+  logic hold = 1'b0;
   logic event_valid = 1'b0;
   event_entry_t event_entry = '0;
   logic event_ready;
@@ -40,6 +41,7 @@ module tb_builder;
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_clear             (clear),
+      .i_hold              (hold),
       .i_event_valid       (event_valid),
       .i_event             (event_entry),
       .o_event_ready       (event_ready),
@@ -72,6 +74,8 @@ module tb_builder;
   // Handshakes sampled at the rising edge
   logic [REGION_COLS-1:0] popped = '0;
   logic event_taken = 1'b0;
+  logic hold_last = 1'b0;
+  logic taken_on_hold = 1'b0;
   logic item_taken = 1'b0;
   enc_item_t item_seen;
   logic release_seen = 1'b0;
@@ -82,6 +86,8 @@ module tb_builder;
   always @(posedge clk) begin
     popped <= col_ready & col_valid;
     event_taken <= event_valid && event_ready;
+    hold_last <= hold;
+    taken_on_hold <= event_valid && event_ready && hold_last;
     item_taken <= item_valid && item_ready;
     item_seen <= item;
     release_seen <= slot_release_valid;
@@ -355,6 +361,7 @@ module tb_builder;
       model_reset();
     end else begin
       // Handshakes of the last rising edge
+      if (taken_on_hold) fail("event taken while held");
       if (event_taken) sent.push_back(queue.pop_front());
       for (int x = 0; x < REGION_COLS; x++) if (popped[x]) void'(fifo[x].pop_front());
       if (item_taken) check_item(item_seen);
@@ -663,6 +670,76 @@ module tb_builder;
         if (cut_events != cut_before + 1) fail("event with records in the group buffers not cut");
       end
       push_pct = saved_push;
+    end
+
+    // Held with nothing queued: the queue fills to its depth and the slots run out
+    begin
+      int unsigned done_before;
+      int unsigned dropped_before;
+      done_before = events_done;
+      dropped_before = dropped_events;
+      hold = 1'b1;
+      idle(2);
+      for (int i = 0; i < EVENT_QUEUE_DEPTH + 8; i++) begin
+        request(1'b0, i % 3, 1'b0, 0);
+        idle(1 + i % 4);
+      end
+      idle(200);
+      if (queue.size() != EVENT_QUEUE_DEPTH)
+        fail($sformatf("%0d events queued while held, expected %0d", queue.size(), EVENT_QUEUE_DEPTH
+             ));
+      if (alloc_ptr - release_ptr != SLOT_PTR_W'(SLOTS)) fail("slots not all held while held");
+      hold = 1'b0;
+      wait_done(100000);
+      if (events_done != done_before + EVENT_QUEUE_DEPTH) fail("events lost after the hold");
+      if (dropped_events != dropped_before + EVENT_QUEUE_DEPTH - SLOTS)
+        fail("events beyond the slots not dropped");
+    end
+
+    // An event in progress finishes while held
+    begin
+      int unsigned done_before;
+      request(1'b0, 12, 1'b0, 0);
+      while (!(in_event && current.data)) @(negedge clk);
+      done_before = events_done;
+      hold = 1'b1;
+      request(1'b1, 0, 1'b0, 0);
+      request(1'b0, 3, 1'b0, 0);
+      idle(400);
+      if (events_done != done_before + 1 || alloc_ptr - release_ptr != 1)
+        fail("event in progress did not finish while held");
+      hold = 1'b0;
+      wait_done(20000);
+    end
+
+    // Clear while held, with the event in progress stalled by the encoder for
+    // the whole clear and data events waiting in the queue
+    begin
+      int unsigned cut_before;
+      int unsigned done_before;
+      int unsigned saved_ready;
+      saved_ready = ready_pct;
+      cut_before  = cut_events;
+      request(1'b0, big_records, 1'b0, 0);
+      while (!(in_event && current.data && forwarded > 0)) @(negedge clk);
+      ready_pct = 0;
+      hold = 1'b1;
+      request(1'b0, 4, 1'b0, 0);
+      request(1'b1, 0, 1'b0, 0);
+      request(1'b0, 2, 1'b0, 0);
+      idle(40);
+      start_clear();
+      while (clear_left != 0) @(negedge clk);
+      idle(FANOUT_DELAY + 20);
+      request(1'b0, 5, 1'b0, 0);
+      request(1'b0, 0, 1'b0, 0);
+      idle(100);
+      done_before = events_done;
+      ready_pct = saved_ready;
+      hold = 1'b0;
+      wait_done(20000);
+      if (cut_events != cut_before + 1) fail("event stalled through a clear not cut");
+      if (events_done != done_before + 6) fail("events queued around the clear missing");
     end
 
     // Reset in mid-traffic, then an event in the first cycle after it
