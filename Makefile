@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols clean
+.PHONY: all lint lint-full test elab mutants symbols clean
 
 all: lint elab test
 
@@ -35,6 +35,15 @@ lint:
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  echo "slang $$config"; \
 	  slang --quiet --top sgr_top -f $(FILELIST) $$params; \
+	done
+
+# Verilator -Wall on the rate-point and full-size builds, outside CI: about
+# 0.13 s per region, so the full size alone takes over a quarter of an hour.
+lint-full:
+	@for config in $(RATE) $(FULL); do \
+	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
+	  echo "verilator $$config"; \
+	  /usr/bin/time -f "%e s, %M kB" verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params; \
 	done
 
 elab:
