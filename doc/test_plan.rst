@@ -33,55 +33,105 @@ make no hits and nothing counts before crossing 1. It keeps only the pixels
 that are high and the edges still to come, so a 48 x 40 region matrix at full
 hit rate costs little beside the design.
 
-The model rebuilds the nibble stream of the command link from the frames and
-slip nibbles that the command BFM sent, and runs the decoder over it: the
-lock search at all four alignments, lock loss, the register write sequence
-and its errors. It keeps the base of the reported count, the event number,
-the latency, the oldest valid crossing ``V`` and the PRBS mode, and turns each
-trigger into an expected event. Each record of a selected crossing is built
-from the hits of one region in that crossing.
-
 The design's assertions are held off for the first four cycles of the run.
 Until the first reset has passed the reset synchronizer the registers hold
 random values, which the assertions would otherwise check.
 
+Reference model
+~~~~~~~~~~~~~~~
+
+There is one reference model, ``sgr_ref_model``, for external, injected and
+self-triggered events alike. It rebuilds the nibble stream of the command link
+from the frames and slip nibbles that the command BFM sent and runs the
+decoder over it: the lock search at all four alignments, lock loss, the
+register write sequence and its errors. It keeps the registers, the base of
+the reported count, the event number, the latency, the oldest valid crossing
+``V``, the PRBS mode, the pixel configuration chains and the active
+configuration, and it turns each trigger into an expected event when the
+trigger is handled.
+
+Hits are turned into records one crossing at a time, 20 crossings after the
+crossing, when every ToT is final. The hits of one region in one crossing
+form one record, minus the pixels that the active configuration masks. The
+records of a crossing are kept in a ring of 2,048 crossings, which is longer
+than any latency window, so an event takes its records from the ring without
+a search. Each region also keeps a short list of the earlier records that may
+still hold a buffer entry, and every new record is settled against that list
+once, when it is built. Nothing is recomputed later.
+
+The model predicts internal triggers itself. An injection frame fires at
+crossing ``c3 + delay`` and the phase of INJ_CONF, unless another injection
+is pending or a clear is running, and with CTRL bit 3 it marks that crossing.
+A crossing whose records raise a hit-OR index enabled in SELFTRIG, with CTRL
+bit 4 set, is marked too. Every mark becomes a trigger ``L`` crossings later,
+merged with an external trigger at the same crossing. Internal triggers are
+handled in crossing order together with the frames that carry external ones.
+The expected ``o_inject`` pulses are in ``injections``.
+
+The model can be run in two ways. ``compute`` takes a whole epoch of stimulus
+and the header cycles received so far and replays it from the start. In
+streaming use the testbench feeds each hit once its ToT is final, each frame
+and slip nibble once, each received header as it arrives, and calls
+``advance`` every crossing or so. The decoder then trails the current cycle by
+40 crossings, so that every header that can decide a latency write has
+arrived. ``finish`` handles the rest at the end of the epoch.
+
 Bounds
 ~~~~~~
 
-Some outcomes depend on the design's timing, and the model gives bounds for
-them rather than one answer. The receive cycle of each event header is the
-upper bound on when the previous event left whole, so its slot and its
-matched buffer entries are free by then.
+Most outcomes are exact. Where the design's timing decides an outcome, the
+model gives bounds rather than one answer, and where even a bound would be
+too loose it stops with a model error, so that tests keep clear of the case.
+The receive cycle of each event header is the upper bound on when the
+previous event left whole, so its queue entry, its slot and its matched
+buffer entries are free by then.
 
-* A record that at most ``BUFFER_DEPTH - 1`` earlier records of its region can
-  share the buffer with must appear. Otherwise it may be missing, and then the
-  overflow flag must be set. When nothing is missing the flag must be clear.
-* A dropped event is accepted only where 32 earlier data events may still
-  hold their slots.
-* Around a clear, data events whose header may not have left may be whole,
-  cut short or header-only dropped. Triggers selecting crossings older than
-  the clear's ``V`` are incomplete. ``V`` is 16 crossings after the crossing
-  of the clear's decode, and one crossing either way is accepted only where
-  the decode phase leaves it open (phase 0, or phase 7 and 8).
-* A latency write is surely rejected when an earlier event's header arrives
-  more than 300 cycles after the write, and surely accepted when every
-  earlier trigger and header is at least 3,000 cycles older. The model stops
-  with an error in between, so tests keep clear of it. ``V`` after an
-  accepted write is exact to two crossings.
-* After a latency decrease the buffer entries of the skipped stamps may take
-  some time to be freed, so for 40 crossings a record counts the entries of
-  the previous latency as possibly held. An entry counts as surely held only
-  within the smallest latency in force since its crossing.
-* Lost triggers are modelled only in PRBS mode, where nothing leaves the
-  lanes. With an empty queue at the start, triggers past the queue's 64
-  entries are lost, and data events past the 32 slots must be dropped. The
-  framer's input FIFO takes 8 event words in PRBS mode, and the events that
-  entered it whole have left the queue and returned their slots. The event
-  builder may also finish events that have not reached the framer, which the
-  specification leaves open. The test therefore reads both numbers from the
-  stream and accepts them from 64 and 32 plus the whole events up to 64 + 8
-  and 32 + 8. Elsewhere a test that could fill the event queue fails in the
-  model.
+In PRBS mode nothing is bounded. An event holds its event-queue entry from
+its trigger until the event builder takes its header, a data event holds its
+slot until the builder ends it, and the builder takes no event from the queue
+while PRBS mode is on. Entered with an empty queue, exactly 64 events queue
+and exactly 32 of them take slots. The 65th and later triggers are lost
+(lost flag on the newest queued event, ``CNT_LOST``), and the 33rd and later
+data events are header-only and flagged dropped. Entering PRBS mode with an
+event possibly queued is a model error.
+
+Outside PRBS mode the bounds are these.
+
+================================ =================================================================
+Outcome                          Bound and the timing that decides it
+================================ =================================================================
+Record stored or lost            A record must appear when at most ``BUFFER_DEPTH - 1`` earlier
+                                 records of its region can share the buffer with it, counting an
+                                 unmatched entry for ``L + D_EXP + 1`` crossings and a matched one
+                                 until the next header arrives. It is surely lost when
+                                 ``BUFFER_DEPTH`` earlier records must still be held. In between it
+                                 may be missing, and then the overflow flag must be set. The
+                                 readout time decides.
+Dropped event                    Accepted only where 32 earlier data events may still hold their
+                                 slots, counting each until the next event's header arrives.
+Event queue full                 A trigger that could find 64 events queued is a model error.
+Clear                            Data events whose header may not have left at the clear may be
+                                 whole, cut short or header-only dropped. Triggers selecting
+                                 crossings older than the clear's ``V`` are incomplete. ``V`` is 16
+                                 crossings after the crossing of the clear's decode, and one
+                                 crossing either way is accepted only where the decode phase leaves
+                                 it open (phase 0, or phase 7 and 8). Injection frames and hit-OR
+                                 marks at the end of a clear are model errors.
+Latency write                    Surely rejected when the last event's header arrives more than
+                                 300 cycles after the write or an internal trigger is pending, and
+                                 surely accepted when every earlier trigger and header is at least
+                                 3,000 cycles older. In between, and with the self-trigger enabled,
+                                 it is a model error. ``V`` after an accepted write is exact to two
+                                 crossings.
+Latency decrease                 For 40 crossings a record counts the entries of the previous
+                                 latency as possibly held. An entry counts as surely held only
+                                 within the smallest latency in force since its crossing.
+Counters                         An increment within 60 cycles of a counter clear may fall on either
+                                 side of it, and a lost record counts only from 20 cycles after its
+                                 crossing ends.
+Chain access                     An access, load or capture within 512 cycles of the previous chain
+                                 access is a model error.
+================================ =================================================================
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -89,16 +139,35 @@ Scoreboard checks
 Events are compared one to one in trigger order, header-only events
 included, so an extra, missing or reordered event fails. For every event the
 reported count, tag, event number and the internal, lost and truncated flags
-must be exact. A data event must carry every certain record of its crossing
-exactly once, with the hitmap, phases and ToT that were driven, and no record
-that was not driven in that crossing. The header's record count must equal
-the records received unless the event may be cut by a clear. Register
-replies are compared in read order, by address and value (exact, or within
-the model's range for counters), except that PIXCFG_DATA replies are
-compared in their own order because later replies may overtake them.
-Counter service frames must rotate through 0x10 to 0x1C starting at 0x10
-after reset. The lost flag must be exact, and an event that the model
-requires to be dropped must be dropped.
+must be exact, and the dropped flag must be set wherever the model requires
+it. A data event must carry every certain record of its crossing exactly
+once, with the hitmap, phases and ToT that were driven, and no record that
+was not driven in that crossing. Records are matched by region, because their
+order in an event is free. When a record that the model says may be lost is
+missing, the overflow flag must be set, and when nothing can be missing it
+must be clear. The header's record count must equal the records received
+unless the event may be cut by a clear.
+
+Register replies are compared in read order, by address and value (exact, or
+within the model's range for counters), except that PIXCFG_DATA replies are
+compared in their own order because later replies may overtake them. Counter
+service frames must rotate through 0x10 to 0x1C starting at 0x10 after reset.
+
+In streaming use the scoreboard checks each received event as soon as the
+model has settled it, which is once the next header has arrived and the
+decoder has passed it. For the rate test it reports these figures:
+
+============================== ============================================================
+Figure                         Meaning
+============================== ============================================================
+Hits in triggered crossings    Hits driven in every crossing that a checked event selects,
+                               including records lost to a full buffer
+Hits read out                  Pixels in the records received and matched, and their ratio
+                               to the hits in triggered crossings
+Dropped, incomplete            Received events with that flag
+Lost                           Triggers the model lost to a full queue, and lost flags seen
+Overflow, truncated            Received events with that flag
+============================== ============================================================
 
 Tests
 -----
@@ -209,9 +278,9 @@ Not covered here
 
 The top-level tests do not yet cover injection, the self-trigger, pixel
 configuration, TMR upsets, strobe errors and truncation past 1,024 records.
-The model does not model injection, internal triggers or the pixel
-configuration chain, and checks the position of service frames only through
-the counter rotation.
+The model does not predict strobe errors or dropped register reads
+(``CNT_STROBE_ERRORS`` and ``CNT_REPLY_DROPS`` are expected to stay 0), and it
+checks the position of service frames only through the counter rotation.
 
 Calibration and upset tests
 ---------------------------

@@ -12,7 +12,22 @@ package sgr_model_pkg;
   localparam int unsigned SYNC_FRAMES_TO_LOCK = 32;
   localparam int unsigned BAD_FRAMES_TO_UNLOCK = 8;
   localparam int unsigned N_COUNTERS = 13;
+  localparam int unsigned SEGMENT_BITS = 34;
+  localparam int unsigned WORD_BITS = 16;
+  localparam int unsigned PIXCFG_BUSY_CYCLES = 512;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // Monitoring counters by address minus 0x10
+  localparam int unsigned CNT_TRIGGERS = 0;
+  localparam int unsigned CNT_DROPPED = 1;
+  localparam int unsigned CNT_LOST = 2;
+  localparam int unsigned CNT_INCOMPLETE = 3;
+  localparam int unsigned CNT_LOST_RECORDS = 4;
+  localparam int unsigned CNT_TRUNCATED = 5;
+  localparam int unsigned CNT_CMD_ERRORS = 6;
+  localparam int unsigned CNT_LOCK_LOSSES = 7;
+  localparam int unsigned CNT_TMR_CORRECTIONS = 8;
+  localparam int unsigned CNT_LATENCY_REJECTS = 10;
 
   // Margins where only the design's pipeline decides, in crossings. They are
   // signed because they meet crossing counts below zero.
@@ -22,6 +37,16 @@ package sgr_model_pkg;
   localparam int unsigned CLEAR_TTC_CYCLES = 40;
   localparam int unsigned QUIET_CYCLES = 3000;
   localparam int unsigned FLIGHT_MARGIN = 300;
+  localparam int unsigned COUNTER_MARGIN = 60;
+
+  // Records of a crossing are built once every ToT in it is final, and the
+  // ring keeps them well past the longest latency.
+  localparam int HIT_LAG = 20;
+  localparam int unsigned RING = 2048;
+
+  // In streaming use the decoder trails the current cycle by more than the
+  // flight margin, so that every header that decides a latency write is in.
+  localparam int NIBBLE_LAG = 40;
 
   // Whether an expected record must appear
   typedef enum int {
@@ -42,6 +67,7 @@ package sgr_model_pkg;
     bit [31:0] count;
     bit [5:0] tag;
     bit [6:0] event_num;
+    bit external;
     bit internal;
     bit may_data;
     bit may_dropped;
@@ -51,9 +77,11 @@ package sgr_model_pkg;
     bit lost;
     bit in_prbs;
     bit clear_window;
+    bit settled;
     int unsigned latency;
     int unsigned certain_lost;
     int unsigned possible_lost;
+    int unsigned hits;
     exp_record_t records[$];
   } exp_event_t;
 
@@ -71,6 +99,7 @@ package sgr_model_pkg;
   typedef struct {
     longint unsigned decode_cycle;
     longint crossing;
+    longint last_crossing;
     longint v_lo;
     longint v_hi;
   } clear_t;
@@ -78,6 +107,7 @@ package sgr_model_pkg;
   // One nibble of the command link as the decoder sees it
   typedef struct {
     bit [3:0] value;
+    longint crossing;
     longint unsigned cycle;
   } nibble_t;
 
@@ -86,24 +116,236 @@ package sgr_model_pkg;
     int unsigned value;
   } latency_change_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    bit [15:0] value;
+  } reg_change_t;
+
+  // One injection as it must appear on o_inject
+  typedef struct {
+    longint unsigned decode_cycle;
+    longint crossing;
+    int unsigned phase;
+    longint unsigned cycle;
+    bit autotrig;
+  } injection_t;
+
+  // A trigger-map entry: an internal trigger at crossing t selecting crossing s
+  typedef struct {
+    longint t;
+    longint s;
+    longint unsigned marked_cycle;
+  } internal_trigger_t;
+
+  // A record in the ring, with its region and buffer outcome
+  typedef struct {
+    tb_record_t rec;
+    int unsigned region;
+    int unsigned hits;
+    rec_status_e status;
+    bit lost;
+  } ring_record_t;
+
+  // An earlier record that may still hold an entry of its region's buffer
+  typedef struct {
+    longint crossing;
+    bit must;
+  } held_entry_t;
+
+  // ==== Pixel configuration ====
+
+  typedef struct {
+    bit [15:0] mask;
+    bit [15:0] inject_enable;
+    bit [1:0] group;
+  } region_config_t;
+
+  function automatic bit [SEGMENT_BITS-1:0] segment_of(input region_config_t layout);
+    return {layout.group, layout.inject_enable, layout.mask};
+  endfunction
+
+  function automatic region_config_t config_of(input bit [SEGMENT_BITS-1:0] segment);
+    region_config_t layout;
+    layout.mask = segment[15:0];
+    layout.inject_enable = segment[31:16];
+    layout.group = segment[33:32];
+    return layout;
+  endfunction
+
+  // Phase-0 cycles of a pulse of the given length that starts at the given phase
+  function automatic int unsigned tot_of(input int unsigned phase, input int unsigned length);
+    int unsigned first_zero = (PHASES - phase % PHASES) % PHASES;
+    int unsigned count;
+    if (length == 0 || first_zero > length - 1) return 0;
+    count = (length - 1 - first_zero) / PHASES + 1;
+    return (count > 15) ? 15 : count;
+  endfunction
+
+  // Column chains and the active configuration. Bit 34 y + b of a chain is
+  // bit b of the segment of row y, and a shift moves every bit one place up.
+  class sgr_pixcfg_model;
+    int unsigned cols;
+    int unsigned rows;
+    int unsigned length;
+    bit chain[][];
+    bit known[][];
+    region_config_t active[][];
+
+    function new(int unsigned region_cols, int unsigned region_rows);
+      cols = region_cols;
+      rows = region_rows;
+      length = SEGMENT_BITS * rows;
+      chain = new[cols];
+      known = new[cols];
+      active = new[cols];
+      for (int x = 0; x < cols; x++) begin
+        chain[x] = new[length];
+        known[x] = new[length];
+        active[x] = new[rows];
+        for (int y = 0; y < rows; y++) active[x][y] = config_of('0);
+      end
+    endfunction
+
+    function bit shift(int unsigned col, bit value, bit value_known);
+      bit out = chain[col][length-1];
+      for (int i = length - 1; i > 0; i--) begin
+        chain[col][i] = chain[col][i-1];
+        known[col][i] = known[col][i-1];
+      end
+      chain[col][0] = value;
+      known[col][0] = value_known;
+      return out;
+    endfunction
+
+    // PIXCFG_DATA write, bit 15 first
+    function void write_word(int unsigned col, bit all_columns, bit [15:0] data);
+      for (int x = 0; x < cols; x++) begin
+        if (!all_columns && x != col) continue;
+        for (int b = 15; b >= 0; b--) void'(shift(x, data[b], 1'b1));
+      end
+    endfunction
+
+    // PIXCFG_DATA read: 16 recirculating shifts, the first bit out in bit 15
+    function void read_word(int unsigned col, output bit [15:0] data, output bit [15:0] data_known);
+      for (int b = 15; b >= 0; b--) begin
+        bit top_known = known[col][length-1];
+        data[b] = shift(col, chain[col][length-1], top_known);
+        data_known[b] = top_known;
+      end
+    endfunction
+
+    function bit column_known(int unsigned col);
+      foreach (known[col][i]) if (!known[col][i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void load();
+      for (int x = 0; x < cols; x++) begin
+        for (int y = 0; y < rows; y++) begin
+          bit [SEGMENT_BITS-1:0] segment;
+          for (int b = 0; b < SEGMENT_BITS; b++) segment[b] = chain[x][SEGMENT_BITS*y+b];
+          active[x][y] = config_of(segment);
+        end
+      end
+    endfunction
+
+    function void capture();
+      for (int x = 0; x < cols; x++) begin
+        for (int y = 0; y < rows; y++) begin
+          bit [SEGMENT_BITS-1:0] segment = segment_of(active[x][y]);
+          for (int b = 0; b < SEGMENT_BITS; b++) begin
+            chain[x][SEGMENT_BITS*y+b] = segment[b];
+            known[x][SEGMENT_BITS*y+b] = 1'b1;
+          end
+        end
+      end
+    endfunction
+
+    // Load and capture in one pulse swap the chains and the active configuration
+    function void exchange();
+      region_config_t previous[][];
+      previous = new[cols];
+      for (int x = 0; x < cols; x++) previous[x] = active[x];
+      load();
+      for (int x = 0; x < cols; x++) begin
+        for (int y = 0; y < rows; y++) begin
+          bit [SEGMENT_BITS-1:0] segment = segment_of(previous[x][y]);
+          for (int b = 0; b < SEGMENT_BITS; b++) begin
+            chain[x][SEGMENT_BITS*y+b] = segment[b];
+            known[x][SEGMENT_BITS*y+b] = 1'b1;
+          end
+        end
+      end
+    endfunction
+
+    // Words that leave a column's chain holding the given configuration. The
+    // pad bits go first and fall out of the top.
+    function void words_for(region_config_t layout[], output bit [15:0] words[$]);
+      int unsigned count = (length + WORD_BITS - 1) / WORD_BITS;
+      int unsigned total = count * WORD_BITS;
+      bit image[];
+      image = new[length];
+      for (int y = 0; y < rows; y++) begin
+        bit [SEGMENT_BITS-1:0] segment = segment_of(layout[y]);
+        for (int b = 0; b < SEGMENT_BITS; b++) image[SEGMENT_BITS*y+b] = segment[b];
+      end
+      words.delete();
+      for (int w = 0; w < count; w++) begin
+        bit [15:0] word;
+        for (int j = 0; j < WORD_BITS; j++) begin
+          int position = int'(total) - 1 - (WORD_BITS * w + j);
+          word[15-j] = (position < int'(length)) ? image[position] : 1'b0;
+        end
+        words.push_back(word);
+      end
+    endfunction
+
+    // Reads after which a chain is back where it started
+    function int unsigned words_per_turn();
+      int unsigned bits = length;
+      while (bits % WORD_BITS != 0) bits += length;
+      return bits / WORD_BITS;
+    endfunction
+
+    function bit masked(int unsigned col, int unsigned row, int unsigned pixel);
+      return active[col][row].mask[pixel];
+    endfunction
+
+  endclass
+
+  // Active configuration from a given cycle on
+  typedef struct {
+    longint unsigned cycle;
+    region_config_t regions[];
+  } config_epoch_t;
+
   class sgr_ref_model;
     int unsigned region_cols;
     int unsigned region_rows;
+    int unsigned regions;
     int unsigned buffer_depth;
     int unsigned n_lanes;
     int unsigned max_latency;
+
+    // The event queue and slot table sizes are the specification's. They are
+    // fields only so that a test can state what it measured, which the model
+    // then checks.
     int unsigned queue_capacity = EVENT_QUEUE_DEPTH;
     int unsigned slot_capacity = SLOTS;
 
-    // Stimulus of one reset epoch
+    // Stimulus of one reset epoch, in the order it happened
     longint unsigned crossing0_cycle;
     tb_hit_t hits[$];
     tb_frame_t frames[$];
-    nibble_t slip_nibbles[longint];
+    nibble_t slip_nibbles[$];
+    longint unsigned headers[$];
+    longint unsigned upsets[$];
 
     // Expected results
     exp_event_t events[$];
     exp_reply_t replies[$];
+    injection_t injections[$];
+    longint self_triggers[$];
     int unsigned counter_lo[N_COUNTERS];
     int unsigned counter_hi[N_COUNTERS];
     bit [15:0] regs[32];
@@ -113,35 +355,118 @@ package sgr_model_pkg;
     longint unsigned lost_cycles[$];
     longint unsigned acted_frames;
     string errors[$];
+    sgr_pixcfg_model pixcfg;
 
-    // Working state
+    // Register and command history
     clear_t clears[$];
     latency_change_t latencies[$];
+    reg_change_t ctrl_changes[$];
+    reg_change_t selftrig_changes[$];
+    config_epoch_t configs[$];
+    longint unsigned counter_clears[$];
     bit rejected_sticky;
     int unsigned cmd_errors;
     int unsigned lock_losses;
     int unsigned latency_rejects;
 
+    // Input positions and horizons
+    int unsigned hit_pos;
+    int unsigned frame_pos;
+    int unsigned frame_nibble;
+    int unsigned slip_pos;
+    longint unsigned header_horizon;
+    longint built_crossing;
+    longint flushed_crossing;
+
+    // Decoder state
+    nibble_t window[$];
+    int unsigned sync_count[4];
+    int unsigned lock_alignment;
+    int unsigned bad_run;
+    int unsigned misaligned_run;
+    bit write_open;
+    int unsigned write_addr;
+    int unsigned write_next;
+    bit [15:0] write_data;
+    longint unsigned pixcfg_busy_until;
+
+    // Trigger control state
+    longint base;
+    int unsigned event_number;
+    longint v_lo;
+    longint v_hi;
+    bit prbs;
+    int unsigned prbs_first_event;
+    int unsigned prbs_data_events;
+    int unsigned headers_before;
+    int unsigned data_prefix[$];
+    internal_trigger_t trigger_map[$];
+    bit injection_pending;
+    longint unsigned injection_fire_cycle;
+
+    // Records by crossing, and what each region's buffer may still hold
+    longint ring_crossing[RING];
+    ring_record_t ring_records[RING][$];
+    int ring_events[RING][$];
+    held_entry_t held[][$];
+    int record_of_region[];
+    longint record_crossing[];
+    int unsigned config_pos;
+    bit [15:0] active_mask[];
+    bit [1:0] active_group[];
+    longint lost_record_crossings[$];
+    bit lost_record_sure[$];
+
+    // Rate figures
+    longint unsigned hits_triggered;
+
     function new(int unsigned region_cols, int unsigned region_rows, int unsigned buffer_depth,
                  int unsigned n_lanes, int unsigned max_latency);
       this.region_cols = region_cols;
       this.region_rows = region_rows;
+      this.regions = region_cols * region_rows;
       this.buffer_depth = buffer_depth;
       this.n_lanes = n_lanes;
       this.max_latency = max_latency;
+      held = new[regions];
+      active_mask = new[regions];
+      active_group = new[regions];
+      record_of_region = new[regions];
+      record_crossing = new[regions];
       reset(0);
     endfunction
 
+    // Start of a reset epoch: the first cycle of crossing 0
     function void reset(longint unsigned crossing0_cycle);
       this.crossing0_cycle = crossing0_cycle;
       hits.delete();
       frames.delete();
       slip_nibbles.delete();
+      headers.delete();
+      upsets.delete();
+      restart();
+    endfunction
+
+    // Forget every result and replay the stimulus from the start of the epoch
+    function void restart();
       events.delete();
       replies.delete();
+      injections.delete();
+      self_triggers.delete();
       errors.delete();
+      lock_cycles.delete();
+      unlock_cycles.delete();
+      lost_cycles.delete();
+      acted_frames = 0;
+      locked = 0;
+      pixcfg = new(region_cols, region_rows);
+
       clears.delete();
       latencies.delete();
+      ctrl_changes.delete();
+      selftrig_changes.delete();
+      configs.delete();
+      counter_clears.delete();
       regs = '{default: 16'h0};
       regs[0] = 16'h5347;
       regs[1] = 16'((max_latency < 400) ? max_latency : 400);
@@ -152,8 +477,65 @@ package sgr_model_pkg;
       cmd_errors = 0;
       lock_losses = 0;
       latency_rejects = 0;
-      locked = 0;
+      begin
+        config_epoch_t first;
+        first.cycle = 0;
+        first.regions = new[regions];
+        foreach (first.regions[r]) first.regions[r] = config_of('0);
+        configs.push_back(first);
+      end
+
+      hit_pos = 0;
+      frame_pos = 0;
+      frame_nibble = 0;
+      slip_pos = 0;
+      header_horizon = 0;
+      built_crossing = 0;
+      flushed_crossing = -1;
+
+      window.delete();
+      sync_count = '{default: 0};
+      lock_alignment = 0;
+      bad_run = 0;
+      misaligned_run = 0;
+      write_open = 0;
+      write_addr = 0;
+      write_next = 0;
+      write_data = 0;
+      pixcfg_busy_until = 0;
+
+      base = 0;
+      event_number = 0;
+      v_lo = 1;
+      v_hi = 1;
+      prbs = 0;
+      prbs_first_event = 0;
+      prbs_data_events = 0;
+      headers_before = 0;
+      data_prefix.delete();
+      data_prefix.push_back(0);
+      trigger_map.delete();
+      injection_pending = 0;
+      injection_fire_cycle = 0;
+
+      for (int n = 0; n < RING; n++) begin
+        ring_crossing[n] = -1;
+        ring_records[n].delete();
+        ring_events[n].delete();
+      end
+      foreach (held[r]) held[r].delete();
+      foreach (record_crossing[r]) record_crossing[r] = -1;
+      config_pos = 0;
+      foreach (active_mask[r]) begin
+        active_mask[r] = 0;
+        active_group[r] = 0;
+      end
+      lost_record_crossings.delete();
+      lost_record_sure.delete();
+      hits_triggered = 0;
     endfunction
+
+    // ==== Stimulus ====
 
     function longint unsigned cycle_of(longint crossing);
       return longint'(crossing0_cycle) + crossing * PHASES;
@@ -164,6 +546,98 @@ package sgr_model_pkg;
       if (delta < 0) return -1 - ((-delta - 1) / PHASES);
       return delta / PHASES;
     endfunction
+
+    // Hits come in the order the front end drove them, each once its ToT is final
+    function void add_hit(tb_hit_t hit);
+      if (hit.cycle < crossing0_cycle) return;
+      hits.push_back(hit);
+    endfunction
+
+    function void add_frame(tb_frame_t frame);
+      if (longint'(frame.crossing) < 0 || frame.decode_cycle < crossing0_cycle + 3 * PHASES) return;
+      if (longint'(frame.crossing) > 64'h0000_0000_FFFF_FFFF) return;
+      frames.push_back(frame);
+    endfunction
+
+    // An extra nibble that the link put between frames
+    function void add_slip_nibble(longint crossing, bit [3:0] value, longint unsigned cycle);
+      nibble_t nibble;
+      if (crossing < 0 || cycle < crossing0_cycle) return;
+      nibble.value = value;
+      nibble.crossing = crossing;
+      nibble.cycle = cycle;
+      slip_nibbles.push_back(nibble);
+    endfunction
+
+    // Receive cycle of the next event header on the lanes
+    function void add_header(longint unsigned cycle);
+      headers.push_back(cycle);
+    endfunction
+
+    // A flip deposited into one copy of a TMR register
+    function void add_upset(longint unsigned cycle);
+      upsets.push_back(cycle);
+    endfunction
+
+    // ==== Runs ====
+
+    // Whole epoch at once. rx_header_cycles holds the receive cycle of each
+    // event header seen so far, and every later header counts as never seen.
+    function void compute(longint unsigned rx_header_cycles[$]);
+      restart();
+      headers = rx_header_cycles;
+      header_horizon = NEVER;
+      finish();
+    endfunction
+
+    // Streaming use: everything fed so far, and every header received up to
+    // the given cycle. The decoder trails that cycle by NIBBLE_LAG crossings.
+    function void advance(longint unsigned now);
+      longint limit = crossing_of(now) - NIBBLE_LAG;
+      if (capacity_wrong()) return;
+      header_horizon = now;
+      run_nibbles(limit);
+      build_records(limit - HIT_LAG);
+      flush_internal(limit - 2, cycle_of(limit));
+      trim_inputs();
+    endfunction
+
+    // End of the epoch: the rest of the stimulus, every event settled and
+    // the counters of every reply
+    function void finish();
+      longint last = built_crossing;
+      if (capacity_wrong()) return;
+      run_nibbles(64'sh7FFF_FFFF_FFFF_FFFF);
+      if (hits.size() != 0) last = longint'(hits[hits.size()-1].crossing);
+      if (window.size() != 0 && window[window.size()-1].crossing > last) last = window[window.size()-1].crossing;
+      build_records(last + 1);
+      flush_internal(64'sh7FFF_FFFF_FFFF_FFFF, NEVER);
+      foreach (events[k]) settle_event(k);
+      settle_replies();
+      counters_at(NEVER, cmd_errors, lock_losses, latency_rejects);
+    endfunction
+
+    function bit capacity_wrong();
+      if (queue_capacity == EVENT_QUEUE_DEPTH && slot_capacity == SLOTS) return 0;
+      if (errors.size() == 0)
+        errors.push_back($sformatf("the event queue holds %0d events and the slot table %0d data events in PRBS mode, measured %0d and %0d",
+                                   EVENT_QUEUE_DEPTH, SLOTS, queue_capacity, slot_capacity));
+      return 1;
+    endfunction
+
+    // Consumed stimulus is dropped in streaming use
+    function void trim_inputs();
+      if (hit_pos > 4096) begin
+        hits = hits[hit_pos:$];
+        hit_pos = 0;
+      end
+      if (frame_pos > 1024) begin
+        frames = frames[frame_pos:$];
+        frame_pos = 0;
+      end
+    endfunction
+
+    // ==== Register history ====
 
     function int unsigned latency_at(longint unsigned cycle);
       int unsigned value = (max_latency < 400) ? max_latency : 400;
@@ -192,24 +666,9 @@ package sgr_model_pkg;
       return value;
     endfunction
 
-    function void add_hit(tb_hit_t hit);
-      if (hit.cycle < crossing0_cycle) return;
-      hits.push_back(hit);
-    endfunction
-
-    function void add_frame(tb_frame_t frame);
-      if (longint'(frame.crossing) < 0 || frame.decode_cycle < crossing0_cycle + 3 * PHASES) return;
-      if (longint'(frame.crossing) > 64'h0000_0000_FFFF_FFFF) return;
-      frames.push_back(frame);
-    endfunction
-
-    // An extra nibble that the link put between frames
-    function void add_slip_nibble(longint crossing, bit [3:0] value, longint unsigned cycle);
-      nibble_t nibble;
-      if (crossing < 0 || cycle < crossing0_cycle) return;
-      nibble.value = value;
-      nibble.cycle = cycle;
-      slip_nibbles[crossing] = nibble;
+    function bit [15:0] value_at(reg_change_t changes[$], bit [15:0] reset_value, longint unsigned cycle);
+      for (int n = changes.size() - 1; n >= 0; n--) if (changes[n].cycle <= cycle) return changes[n].value;
+      return reset_value;
     endfunction
 
     function bit defined_address(int unsigned addr);
@@ -230,332 +689,670 @@ package sgr_model_pkg;
       endcase
     endfunction
 
-    // Decoder, trigger control and registers, frame by frame. rx_header_cycles
-    // holds the receive cycle of each event header seen on the lanes, in order,
-    // and bounds when a slot, queue entry or matched buffer entry can last be
-    // held.
-    function void compute(longint unsigned rx_header_cycles[$]);
-      int unsigned sync_count[4];
-      int unsigned lock_alignment = 0;
-      int unsigned bad_run = 0;
-      int unsigned misaligned_run = 0;
-      bit write_open = 0;
-      int unsigned write_addr = 0;
-      int unsigned write_next = 0;
-      bit [15:0] write_data = 0;
-      longint base = 0;
-      int unsigned event_number = 0;
-      longint v_lo = 1;
-      longint v_hi = 1;
-      longint v_floor;
-      bit prbs = 0;
-      int unsigned prbs_first_event = 0;
-      int unsigned prbs_data_events = 0;
-      nibble_t stream[longint];
-      longint last_crossing = -1;
-
-      events.delete();
-      replies.delete();
-      clears.delete();
-      latencies.delete();
-      lock_cycles.delete();
-      unlock_cycles.delete();
-      lost_cycles.delete();
-      acted_frames = 0;
-      locked = 0;
-      cmd_errors = 0;
-      lock_losses = 0;
-      latency_rejects = 0;
-      rejected_sticky = 0;
-      sync_count = '{default: 0};
-
-      // nibble stream as the link carried it, one nibble per crossing
-      foreach (frames[n]) begin
-        for (int i = 0; i < 4; i++) begin
-          nibble_t nibble;
-          nibble.value = (i < 2) ? frames[n].first[7-4*i-:4] : frames[n].second[7-4*(i-2)-:4];
-          nibble.cycle = frames[n].decode_cycle - 1 - PHASES * (3 - i);
-          stream[longint'(frames[n].crossing) + i] = nibble;
-        end
-      end
-      foreach (slip_nibbles[c]) stream[c] = slip_nibbles[c];
-      foreach (stream[c]) last_crossing = c;
-
-      for (longint c3 = 3; c3 <= last_crossing; c3++) begin
-        tb_frame_t frame;
-        int first;
-        int second;
-        bit bad;
-        bit is_sync;
-        longint c0 = c3 - 3;
-        longint unsigned decode;
-        int unsigned alignment = int'(c3 % 4);
-        if (!stream.exists(c0) || !stream.exists(c0 + 1) || !stream.exists(c0 + 2) || !stream.exists(c3)) continue;
-        frame.first = {stream[c0].value, stream[c0+1].value};
-        frame.second = {stream[c0+2].value, stream[c3].value};
-        frame.crossing = c0;
-        frame.decode_cycle = stream[c3].cycle + 1;
-        decode = frame.decode_cycle;
-        first = tb_symbol_value(frame.first);
-        second = tb_symbol_value(frame.second);
-        bad = first < 0 || second < 0 || first >= 28 || (first == 16 && second != 31);
-        is_sync = !bad && first == 16;
-
-        // lock search at all four alignments
-        if (!locked) begin
-          if (bad) sync_count[alignment] = 0;
-          else if (is_sync) sync_count[alignment]++;
-          if (sync_count[alignment] == SYNC_FRAMES_TO_LOCK) begin
-            locked = 1;
-            lock_alignment = alignment;
-            bad_run = 0;
-            misaligned_run = 0;
-            lock_cycles.push_back(decode);
-          end
-          continue;
-        end
-        if (alignment != lock_alignment) continue;
-        acted_frames++;
-
-        // lock loss
-        if (bad) bad_run++;
-        else bad_run = 0;
-        if (first == 31) misaligned_run++;
-        if (is_sync) misaligned_run = 0;
-        if (bad) begin
-          cmd_errors++;
-          if (write_open) begin
-            write_open = 0;
-            cmd_errors++;
-          end
-          if (bad_run == BAD_FRAMES_TO_UNLOCK || misaligned_run == BAD_FRAMES_TO_UNLOCK) begin
-            locked = 0;
-            sync_count = '{default: 0};
-            lock_losses++;
-            unlock_cycles.push_back(decode);
-          end
-          continue;
-        end
-
-        // an open write survives only triggers, syncs and no-ops
-        if (write_open && !(first <= 16) && !(first >= 24 && first <= 27)) begin
-          write_open = 0;
-          cmd_errors++;
-        end
-
-        if (first >= 1 && first <= 15) begin
-          bit bcr_flag = second[4];
-          if (bcr_flag) base = c0;
-          for (int position = 0; position < 4; position++) begin
-            if (first[position]) begin
-              exp_event_t ev;
-              int unsigned latency = latency_at(decode);
-
-              // nothing leaves in PRBS mode, so the event queue fills up
-              if (prbs && events.size() - prbs_first_event >= queue_capacity) begin
-                lost_cycles.push_back(decode);
-                if (events.size() != 0) events[events.size()-1].lost = 1;
-                continue;
-              end
-
-              ev.trigger_crossing = c0 + position;
-              ev.selected = ev.trigger_crossing - latency;
-              ev.decode_cycle = decode;
-              ev.latency = latency;
-              ev.count = 32'(ev.selected - base);
-              ev.tag = {second[3:0], 2'(position)};
-              ev.event_num = 7'(event_number);
-              ev.internal = 0;
-              ev.may_cut = 0;
-              ev.must_dropped = 0;
-              ev.lost = 0;
-              ev.in_prbs = prbs;
-              ev.clear_window = 0;
-              ev.may_dropped = 0;
-              ev.may_incomplete = 0;
-              ev.may_data = 1;
-              ev.certain_lost = 0;
-              ev.possible_lost = 0;
-              event_number++;
-
-              // oldest valid crossing, never more than L + D_EXP behind
-              v_floor = ev.trigger_crossing - longint'(latency) - D_EXP;
-              if (v_floor > v_lo) v_lo = v_floor;
-              if (v_lo > v_hi) v_hi = v_lo;
-              if (ev.selected < v_lo) begin
-                ev.may_incomplete = 1;
-                ev.may_data = 0;
-              end else if (ev.selected < v_hi) begin
-                ev.may_incomplete = 1;
-              end
-
-              // no slot is returned in PRBS mode
-              if (prbs && ev.may_data) begin
-                if (prbs_data_events >= slot_capacity) begin
-                  ev.must_dropped = 1;
-                  ev.may_dropped = 1;
-                  ev.may_data = 0;
-                end
-                if (!ev.may_incomplete) prbs_data_events++;
-                else errors.push_back($sformatf("event %0d in PRBS mode may be incomplete or not", events.size()));
-              end
-              events.push_back(ev);
-            end
-          end
-        end else if (first == 0 || first == 16) begin
-        end else if (first == 17) begin
-          base = c0;
-        end else if (first == 18) begin
-          event_number = 0;
-        end else if (first == 19) begin
-          // The clear starts up to two cycles after its decode, which can
-          // fall in the next crossing, and the crossing of its first cycle
-          // may or may not count as one that starts after it.
-          clear_t clear;
-          int unsigned phase = int'((decode - crossing0_cycle) % PHASES);
-          clear.decode_cycle = decode;
-          clear.crossing = crossing_of(decode);
-          clear.v_lo = clear.crossing + CLEAR_CROSSINGS - ((phase == 0) ? 1 : 0);
-          clear.v_hi = clear.crossing + CLEAR_CROSSINGS + ((phase >= PHASES - 2) ? 1 : 0);
-          clears.push_back(clear);
-          v_lo = clear.v_lo;
-          v_hi = clear.v_hi;
-        end else if (first == 20) begin
-          write_open = 1;
-          write_addr = second;
-          write_next = 0;
-          write_data = 0;
-        end else if (first == 21) begin
-          exp_reply_t reply;
-          if (!defined_address(second)) cmd_errors++;
-          else begin
-            reply.addr = 5'(second);
-            reply.decode_cycle = decode;
-            reply.dont_care = 0;
-            reply.lo = regs[second];
-            reply.hi = regs[second];
-            if (second == 8) begin
-              reply.lo = {14'd0, rejected_sticky, 1'b1};
-              reply.hi = reply.lo;
-            end else if (second == 7) begin
-              reply.dont_care = 1;
-            end
-            reply.cmd_errors = cmd_errors;
-            reply.lock_losses = lock_losses;
-            reply.latency_rejects = latency_rejects;
-            replies.push_back(reply);
-          end
-        end else if (first == 22 || first == 23) begin
-          if (first == 23 && second[0]) begin
-            cmd_errors = 0;
-            lock_losses = 0;
-            latency_rejects = 0;
-            errors.push_back("global pulse counter clear is not modelled for event counters");
-          end
-          if (first == 23 && second[1]) rejected_sticky = 0;
-          if (first == 22) errors.push_back("injection is not modelled");
-        end else if (first >= 24 && first <= 27) begin
-          if (!write_open) begin
-            cmd_errors++;
-          end else if (second[4] || first - 24 != write_next) begin
-            // the cut write and the continuation are both errors
-            write_open = 0;
-            cmd_errors += 2;
-          end else begin
-            write_data = {write_data[11:0], 4'(second)};
-            write_next++;
-            if (write_next == 4) begin
-              write_open = 0;
-              if (!writable_address(write_addr)) cmd_errors++;
-              else if (write_addr == 1) begin
-                int unsigned value = write_data[8:0];
-                if (write_data[15:9] != 0 || value < MIN_LATENCY || value > max_latency || in_flight(decode, rx_header_cycles)) begin
-                  latency_rejects++;
-                  rejected_sticky = 1;
-                end else begin
-                  latency_change_t change;
-                  longint v = crossing_of(decode) - longint'(latency_at(decode)) + 1;
-                  change.cycle = decode;
-                  change.value = value;
-                  latencies.push_back(change);
-                  regs[1] = 16'(value);
-                  if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
-                  if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
-                  if (v_lo > v_hi) v_hi = v_lo;
-                end
-              end else if (write_addr != 7) begin
-                regs[write_addr] = write_data & write_mask(write_addr);
-                if (write_addr == 2 && regs[2][2] != prbs) begin
-                  prbs = regs[2][2];
-                  if (prbs) begin
-                    prbs_first_event = events.size();
-                    prbs_data_events = 0;
-                    if (events.size() != 0 && (events.size() > rx_header_cycles.size() ||
-                        rx_header_cycles[events.size()-1] + QUIET_CYCLES > decode))
-                      errors.push_back($sformatf("PRBS mode entered at cycle %0d with events possibly queued", decode));
-                  end
-                end
-              end
-            end
-          end
-        end
-      end
-
-      settle_outcomes(rx_header_cycles);
-      fill_records(rx_header_cycles);
-      foreach (replies[n]) begin
-        if (replies[n].addr < 16) continue;
-        counters_at(replies[n].decode_cycle, replies[n].cmd_errors, replies[n].lock_losses,
-                    replies[n].latency_rejects);
-        replies[n].lo = 16'(counter_lo[replies[n].addr-16]);
-        replies[n].hi = 16'(counter_hi[replies[n].addr-16]);
-      end
-      counters_at(NEVER, cmd_errors, lock_losses, latency_rejects);
-    endfunction
-
-    // A latency write is surely rejected when an earlier event's header
-    // leaves long after it, and surely taken when every earlier event left
-    // long before it. The model does not decide in between.
-    function bit in_flight(longint unsigned decode, longint unsigned rx_header_cycles[$]);
-      foreach (events[k]) begin
-        longint unsigned header = (k < rx_header_cycles.size()) ? rx_header_cycles[k] : NEVER;
-        if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
-      end
-      foreach (events[k]) begin
-        if (rx_header_cycles[k] + QUIET_CYCLES > decode || events[k].decode_cycle + QUIET_CYCLES > decode) begin
-          errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, k));
-          return 1;
-        end
+    function bit in_clear(longint unsigned cycle, output bit undecided);
+      undecided = 0;
+      foreach (clears[c]) begin
+        if (cycle < clears[c].decode_cycle || cycle >= cycle_of(clears[c].v_hi + 1)) continue;
+        if (cycle >= cycle_of(clears[c].v_lo)) undecided = 1;
+        return 1;
       end
       return 0;
     endfunction
 
-    // Slot table, event queue and clear: which outcomes each event may have
-    function void settle_outcomes(longint unsigned rx_header_cycles[$]);
-      foreach (events[k]) begin
-        int unsigned slots_upper = 0;
-        int unsigned queue_upper = 0;
-        for (int j = 0; j < k; j++) begin
-          longint unsigned done = (j + 1 < rx_header_cycles.size()) ? rx_header_cycles[j+1] : NEVER;
-          longint unsigned header = (j < rx_header_cycles.size()) ? rx_header_cycles[j] : NEVER;
-          if (events[j].may_data && done >= events[k].decode_cycle) slots_upper++;
-          if (header >= events[k].decode_cycle) queue_upper++;
-        end
-        if (events[k].may_data && slots_upper >= SLOTS) events[k].may_dropped = 1;
-        if (queue_upper >= EVENT_QUEUE_DEPTH && !events[k].in_prbs)
-          errors.push_back($sformatf("event %0d: event queue may be full, lost triggers are not modelled", k));
+    // ==== Command link ====
 
-        // clears after the trigger
-        foreach (clears[c]) begin
-          longint unsigned done = (k + 1 < rx_header_cycles.size()) ? rx_header_cycles[k+1] : NEVER;
-          if (events[k].may_data && events[k].decode_cycle < clears[c].decode_cycle &&
-              done >= clears[c].decode_cycle) begin
-            events[k].may_cut = 1;
-            events[k].may_dropped = 1;
-            if (events[k].decode_cycle + CLEAR_TTC_CYCLES >= clears[c].decode_cycle) events[k].may_incomplete = 1;
+    // Nibbles in crossing order up to the given crossing. A slip nibble
+    // replaces a frame nibble of the same crossing.
+    function void run_nibbles(longint limit);
+      forever begin
+        nibble_t nibble;
+        bit have_frame = frame_pos < frames.size();
+        bit have_slip = slip_pos < slip_nibbles.size();
+        longint frame_crossing = have_frame ? longint'(frames[frame_pos].crossing) + frame_nibble : 0;
+        if (!have_frame && !have_slip) return;
+        if (have_slip && (!have_frame || slip_nibbles[slip_pos].crossing <= frame_crossing)) begin
+          nibble = slip_nibbles[slip_pos];
+          if (nibble.crossing > limit) return;
+          slip_pos++;
+          if (have_frame && frame_crossing == nibble.crossing) next_frame_nibble();
+        end else begin
+          int unsigned i = frame_nibble;
+          if (frame_crossing > limit) return;
+          nibble.value = (i < 2) ? frames[frame_pos].first[7-4*i-:4] : frames[frame_pos].second[7-4*(i-2)-:4];
+          nibble.crossing = frame_crossing;
+          nibble.cycle = frames[frame_pos].decode_cycle - 1 - PHASES * (3 - i);
+          next_frame_nibble();
+        end
+        step_nibble(nibble);
+      end
+    endfunction
+
+    function void next_frame_nibble();
+      frame_nibble++;
+      if (frame_nibble == 4) begin
+        frame_nibble = 0;
+        frame_pos++;
+      end
+    endfunction
+
+    function void step_nibble(nibble_t nibble);
+      bit acted = 0;
+      build_records(nibble.crossing - HIT_LAG);
+      if (window.size() != 0 && window[window.size()-1].crossing != nibble.crossing - 1) window.delete();
+      window.push_back(nibble);
+      if (window.size() > 4) void'(window.pop_front());
+      if (window.size() == 4) acted = decode_frame();
+      if (!acted) flush_internal(nibble.crossing - 3, nibble.cycle + 1);
+    endfunction
+
+    // Decoder, trigger control and registers for the frame that ends in the
+    // window's last nibble. Returns whether the frame was acted on.
+    function bit decode_frame();
+      int first;
+      int second;
+      bit bad;
+      bit is_sync;
+      bit [7:0] first_symbol = {window[0].value, window[1].value};
+      bit [7:0] second_symbol = {window[2].value, window[3].value};
+      longint c0 = window[0].crossing;
+      longint c3 = window[3].crossing;
+      longint unsigned decode = window[3].cycle + 1;
+      int unsigned alignment = int'(c3 % 4);
+      first = tb_symbol_value(first_symbol);
+      second = tb_symbol_value(second_symbol);
+      bad = first < 0 || second < 0 || first >= 28 || (first == 16 && second != 31);
+      is_sync = !bad && first == 16;
+
+      // lock search at all four alignments
+      if (!locked) begin
+        if (bad) sync_count[alignment] = 0;
+        else if (is_sync) sync_count[alignment]++;
+        if (sync_count[alignment] == SYNC_FRAMES_TO_LOCK) begin
+          locked = 1;
+          lock_alignment = alignment;
+          bad_run = 0;
+          misaligned_run = 0;
+          lock_cycles.push_back(decode);
+        end
+        return 0;
+      end
+      if (alignment != lock_alignment) return 0;
+      acted_frames++;
+
+      // internal triggers of earlier crossings go first
+      flush_internal(c0 - 1, decode);
+
+      // lock loss
+      if (bad) bad_run++;
+      else bad_run = 0;
+      if (first == 31) misaligned_run++;
+      if (is_sync) misaligned_run = 0;
+      if (bad) begin
+        cmd_errors++;
+        if (write_open) begin
+          write_open = 0;
+          cmd_errors++;
+        end
+        if (bad_run == BAD_FRAMES_TO_UNLOCK || misaligned_run == BAD_FRAMES_TO_UNLOCK) begin
+          locked = 0;
+          sync_count = '{default: 0};
+          lock_losses++;
+          unlock_cycles.push_back(decode);
+        end
+        frame_triggers(c0, 4'b0000, 6'd0, decode);
+        return 1;
+      end
+
+      // an open write survives only triggers, syncs and no-ops
+      if (write_open && !(first <= 16) && !(first >= 24 && first <= 27)) begin
+        write_open = 0;
+        cmd_errors++;
+      end
+
+      if (first >= 1 && first <= 15) begin
+        if (second[4]) base = c0;
+        frame_triggers(c0, 4'(first), 6'({second[3:0], 2'b00}), decode);
+        return 1;
+      end
+
+      case (first)
+        17: base = c0;
+        18: event_number = 0;
+        19: start_clear(c0, decode);
+        20: begin
+          write_open = 1;
+          write_addr = second;
+          write_next = 0;
+          write_data = 0;
+        end
+        21: read_register(second, decode);
+        22: inject(c3, decode);
+        23: global_pulse(5'(second), decode);
+        24, 25, 26, 27: continuation(first - 24, second, decode);
+        default: ;
+      endcase
+      frame_triggers(c0, 4'b0000, 6'd0, decode);
+      return 1;
+    endfunction
+
+    // The triggers of one frame's crossings, with any internal trigger at
+    // the same crossing merged in
+    function void frame_triggers(longint c0, bit [3:0] pattern, bit [5:0] tag, longint unsigned decode);
+      for (int position = 0; position < 4; position++) begin
+        longint t = c0 + position;
+        bit internal = trigger_map.size() != 0 && trigger_map[0].t == t;
+        longint s = internal ? trigger_map[0].s : 0;
+        if (internal) void'(trigger_map.pop_front());
+        if (pattern[position] || internal)
+          handle_trigger(t, pattern[position], tag | 6'(position), internal, s, decode);
+      end
+      flushed_crossing = c0 + 3;
+    endfunction
+
+    // Internal triggers up to crossing last that no frame can still carry
+    function void flush_internal(longint last, longint unsigned decode);
+      while (trigger_map.size() != 0 && trigger_map[0].t <= last) begin
+        internal_trigger_t entry = trigger_map.pop_front();
+        longint unsigned at = (decode == NEVER) ? cycle_of(entry.t + 4) : decode;
+        handle_trigger(entry.t, 0, 6'd0, 1, entry.s, at);
+      end
+      if (last > flushed_crossing) flushed_crossing = last;
+    endfunction
+
+    function void start_clear(longint c0, longint unsigned decode);
+      // The clear starts up to two cycles after its decode, which can fall in
+      // the next crossing, and the crossing of its first cycle may or may not
+      // count as one that starts after it.
+      clear_t clear;
+      int unsigned phase = int'((decode - crossing0_cycle) % PHASES);
+      clear.decode_cycle = decode;
+      clear.crossing = crossing_of(decode);
+      clear.last_crossing = c0 + 3;
+      clear.v_lo = clear.crossing + CLEAR_CROSSINGS - ((phase == 0) ? 1 : 0);
+      clear.v_hi = clear.crossing + CLEAR_CROSSINGS + ((phase >= PHASES - 2) ? 1 : 0);
+      clears.push_back(clear);
+      v_lo = clear.v_lo;
+      v_hi = clear.v_hi;
+
+      // pending injection and later internal triggers are cancelled
+      if (injection_pending && injection_fire_cycle > decode) begin
+        injection_pending = 0;
+        void'(injections.pop_back());
+      end
+      while (trigger_map.size() != 0 && trigger_map[trigger_map.size()-1].t > clear.last_crossing)
+        void'(trigger_map.pop_back());
+    endfunction
+
+    function void read_register(int unsigned addr, longint unsigned decode);
+      exp_reply_t reply;
+      bit undecided;
+      if (!defined_address(addr)) begin
+        cmd_errors++;
+        return;
+      end
+      if (addr == 7) begin
+        if (!pixcfg_access(decode)) return;
+        pixcfg_busy_until = decode + PIXCFG_BUSY_CYCLES;
+      end
+      reply.addr = 5'(addr);
+      reply.decode_cycle = decode;
+      reply.dont_care = 0;
+      reply.lo = regs[addr];
+      reply.hi = regs[addr];
+      if (addr == 8) begin
+        reply.lo = {12'd0, 1'b0, 1'b0, rejected_sticky, 1'b1};
+        reply.hi = reply.lo;
+        if (decode < pixcfg_busy_until || in_clear(decode, undecided)) reply.dont_care = 1;
+      end else if (addr == 7) begin
+        bit [15:0] data;
+        bit [15:0] data_known;
+        int unsigned col = regs[6][6:0];
+        if (col >= region_cols) begin
+          reply.dont_care = 1;
+        end else begin
+          pixcfg.read_word(col, data, data_known);
+          reply.lo = data;
+          reply.hi = data;
+          reply.dont_care = data_known != 16'hFFFF;
+        end
+      end
+      reply.cmd_errors = cmd_errors;
+      reply.lock_losses = lock_losses;
+      reply.latency_rejects = latency_rejects;
+      replies.push_back(reply);
+    endfunction
+
+    // A chain access, load or capture while the chain may still be busy is
+    // left open by the specification's bound, so tests keep clear of it.
+    function bit pixcfg_access(longint unsigned decode);
+      if (decode < pixcfg_busy_until) begin
+        errors.push_back($sformatf("pixel configuration access at cycle %0d while the chain may be busy until %0d",
+                                   decode, pixcfg_busy_until));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function void inject(longint c3, longint unsigned decode);
+      injection_t shot;
+      bit undecided;
+      int unsigned delay = regs[4][7:0];
+      int unsigned phase = regs[4][15:12];
+      if (in_clear(decode, undecided)) begin
+        if (undecided) errors.push_back($sformatf("injection frame at cycle %0d at the end of a clear", decode));
+        return;
+      end
+      if (injection_pending && decode < injection_fire_cycle) return;
+      if (injection_pending && decode == injection_fire_cycle)
+        errors.push_back($sformatf("injection frame decoded in the cycle of the previous firing, %0d", decode));
+      shot.decode_cycle = decode;
+      shot.crossing = c3 + ((delay < 4) ? 4 : delay);
+      shot.phase = (phase > 8) ? 8 : phase;
+      shot.cycle = cycle_of(shot.crossing) + shot.phase;
+      shot.autotrig = regs[2][3];
+      injections.push_back(shot);
+      injection_pending = 1;
+      injection_fire_cycle = shot.cycle;
+      if (shot.autotrig) mark_internal(shot.crossing, shot.cycle);
+    endfunction
+
+    function void global_pulse(bit [4:0] targets, longint unsigned decode);
+      if (targets[0]) begin
+        cmd_errors = 0;
+        lock_losses = 0;
+        latency_rejects = 0;
+        counter_clears.push_back(decode);
+      end
+      if (targets[1]) rejected_sticky = 0;
+      if (targets[3:2] != 0 && pixcfg_access(decode)) begin
+        if (targets[3:2] == 2'b11) pixcfg.exchange();
+        else if (targets[2]) pixcfg.load();
+        else pixcfg.capture();
+        if (targets[2]) new_config(decode);
+      end
+    endfunction
+
+    function void new_config(longint unsigned decode);
+      config_epoch_t epoch;
+      epoch.cycle = decode;
+      epoch.regions = new[regions];
+      for (int x = 0; x < region_cols; x++)
+        for (int y = 0; y < region_rows; y++) epoch.regions[x*region_rows+y] = pixcfg.active[x][y];
+      configs.push_back(epoch);
+    endfunction
+
+    function void continuation(int unsigned index, int second, longint unsigned decode);
+      if (!write_open) begin
+        cmd_errors++;
+        return;
+      end
+      if (second[4] || index != write_next) begin
+        // the cut write and the continuation are both errors
+        write_open = 0;
+        cmd_errors += 2;
+        return;
+      end
+      write_data = {write_data[11:0], 4'(second)};
+      write_next++;
+      if (write_next == 4) begin
+        write_open = 0;
+        write_register(write_addr, write_data, decode);
+      end
+    endfunction
+
+    function void write_register(int unsigned addr, bit [15:0] data, longint unsigned decode);
+      if (!writable_address(addr)) begin
+        cmd_errors++;
+        return;
+      end
+      case (addr)
+        1: write_latency(data, decode);
+        7: begin
+          if (pixcfg_access(decode)) begin
+            pixcfg.write_word(regs[6][6:0], regs[6][7], data);
+            pixcfg_busy_until = decode + PIXCFG_BUSY_CYCLES;
+          end
+        end
+        default: begin
+          reg_change_t change;
+          regs[addr] = data & write_mask(addr);
+          change.cycle = decode;
+          change.value = regs[addr];
+          if (addr == 2) begin
+            ctrl_changes.push_back(change);
+            if (regs[2][2] != prbs) set_prbs(regs[2][2], decode);
+          end
+          if (addr == 5) selftrig_changes.push_back(change);
+        end
+      endcase
+    endfunction
+
+    function void set_prbs(bit on, longint unsigned decode);
+      prbs = on;
+      if (!on) return;
+      prbs_first_event = events.size();
+      prbs_data_events = 0;
+      if (events.size() != 0 && (events.size() > headers.size() ||
+          headers[events.size()-1] + QUIET_CYCLES > decode))
+        errors.push_back($sformatf("PRBS mode entered at cycle %0d with events possibly queued", decode));
+    endfunction
+
+    function void write_latency(bit [15:0] data, longint unsigned decode);
+      int unsigned value = data[8:0];
+      latency_change_t change;
+      longint v;
+      if (data[15:9] != 0 || value < MIN_LATENCY || value > max_latency || in_flight(decode)) begin
+        latency_rejects++;
+        rejected_sticky = 1;
+        return;
+      end
+      v = crossing_of(decode) - longint'(latency_at(decode)) + 1;
+      change.cycle = decode;
+      change.value = value;
+      latencies.push_back(change);
+      regs[1] = 16'(value);
+      if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
+      if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
+      if (v_lo > v_hi) v_hi = v_lo;
+    endfunction
+
+    // A latency write is surely rejected when the last event's header leaves
+    // long after it or an internal trigger is pending, and surely taken when
+    // every earlier trigger and header is long past. Headers arrive in order,
+    // so the last event decides.
+    function bit in_flight(longint unsigned decode);
+      int last = int'(events.size()) - 1;
+      longint unsigned header;
+      bit [15:0] ctrl;
+      if (trigger_map.size() != 0) return 1;
+      if (injection_pending && injection_fire_cycle >= decode && injections[injections.size()-1].autotrig) begin
+        errors.push_back($sformatf("latency write at cycle %0d with an injection auto-trigger to come", decode));
+        return 1;
+      end
+      ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), decode);
+      if (ctrl[4])
+        errors.push_back($sformatf("latency write at cycle %0d with the self-trigger enabled", decode));
+      if (last < 0) return 0;
+      header = (last < headers.size()) ? headers[last] : NEVER;
+      if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
+      if (header + QUIET_CYCLES > decode || events[last].decode_cycle + QUIET_CYCLES > decode) begin
+        errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, last));
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // ==== Trigger control ====
+
+    function void handle_trigger(longint t, bit external, bit [5:0] tag, bit internal, longint s,
+                                 longint unsigned decode);
+      exp_event_t ev;
+      int unsigned latency = latency_at(decode);
+      int unsigned k = events.size();
+      int unsigned queue_upper;
+      int unsigned slots_upper;
+      int unsigned done;
+      longint v_floor;
+
+      // nothing leaves in PRBS mode, so the event queue fills up
+      if (prbs && k - prbs_first_event >= EVENT_QUEUE_DEPTH) begin
+        lost_cycles.push_back(decode);
+        if (k != 0) events[k-1].lost = 1;
+        return;
+      end
+
+      ev.trigger_crossing = t;
+      ev.selected = external ? t - latency : s;
+      if (external && internal && ev.selected != s)
+        errors.push_back($sformatf("internal trigger at crossing %0d selects %0d, the latency %0d", t, s, latency));
+      ev.decode_cycle = decode;
+      ev.latency = latency;
+      ev.count = 32'(ev.selected - base);
+      ev.tag = external ? tag : 6'd0;
+      ev.event_num = 7'(event_number);
+      ev.external = external;
+      ev.internal = internal;
+      ev.may_cut = 0;
+      ev.must_dropped = 0;
+      ev.lost = 0;
+      ev.in_prbs = prbs;
+      ev.clear_window = 0;
+      ev.settled = 0;
+      ev.may_dropped = 0;
+      ev.may_incomplete = 0;
+      ev.may_data = 1;
+      ev.certain_lost = 0;
+      ev.possible_lost = 0;
+      ev.hits = 0;
+      event_number++;
+
+      // oldest valid crossing, never more than L + D_EXP behind
+      v_floor = t - longint'(latency) - D_EXP;
+      if (v_floor > v_lo) v_lo = v_floor;
+      if (v_lo > v_hi) v_hi = v_lo;
+      if (ev.selected < v_lo) begin
+        ev.may_incomplete = 1;
+        ev.may_data = 0;
+      end else if (ev.selected < v_hi) begin
+        ev.may_incomplete = 1;
+      end
+
+      // no slot is returned in PRBS mode
+      if (prbs && ev.may_data) begin
+        if (prbs_data_events >= SLOTS) begin
+          ev.must_dropped = 1;
+          ev.may_dropped = 1;
+          ev.may_data = 0;
+        end
+        if (!ev.may_incomplete) prbs_data_events++;
+        else errors.push_back($sformatf("event %0d in PRBS mode may be incomplete or not", k));
+      end
+
+      // Earlier events whose header had not arrived may still hold their
+      // queue entry, and earlier data events their slot until the next
+      // header.
+      while (headers_before < headers.size() && headers[headers_before] < decode) headers_before++;
+      done = (headers_before == 0) ? 0 : headers_before - 1;
+      if (done > k) done = k;
+      queue_upper = k - ((headers_before > k) ? k : headers_before);
+      slots_upper = data_prefix[k] - data_prefix[done];
+      if (ev.may_data && slots_upper >= SLOTS) ev.may_dropped = 1;
+      if (queue_upper >= EVENT_QUEUE_DEPTH && !prbs)
+        errors.push_back($sformatf("event %0d: event queue may be full, lost triggers are not modelled", k));
+
+      take_records(ev);
+      hits_triggered += ev.hits;
+      events.push_back(ev);
+      data_prefix.push_back(data_prefix[k] + (ev.may_data ? 1 : 0));
+      if (ev.may_data && ev.selected >= 0 && ring_crossing[ev.selected%RING] == ev.selected)
+        ring_events[ev.selected%RING].push_back(k);
+    endfunction
+
+    // Records of the selected crossing; a record surely lost to a full
+    // buffer only counts
+    function void take_records(inout exp_event_t ev);
+      int unsigned slot;
+      if (ev.selected < 1) return;
+      slot = ev.selected % RING;
+      if (ring_crossing[slot] != ev.selected) begin
+        errors.push_back($sformatf("records of crossing %0d are no longer held for the trigger at %0d", ev.selected,
+                                   ev.trigger_crossing));
+        return;
+      end
+      foreach (ring_records[slot][n]) begin
+        exp_record_t item;
+        ev.hits += ring_records[slot][n].hits;
+        if (ring_records[slot][n].lost) begin
+          ev.certain_lost++;
+          continue;
+        end
+        item.rec = ring_records[slot][n].rec;
+        item.status = ring_records[slot][n].status;
+        if (item.status == REC_OVERFLOW) ev.possible_lost++;
+        ev.records.push_back(item);
+      end
+    endfunction
+
+    function void mark_internal(longint s, longint unsigned marked);
+      internal_trigger_t entry;
+      int position;
+      entry.s = s;
+      entry.t = s + longint'(latency_at(marked));
+      entry.marked_cycle = marked;
+
+      // a later clear empties the map, except for its own frame's crossings
+      foreach (clears[c]) begin
+        if (marked >= clears[c].decode_cycle && marked < cycle_of(clears[c].v_hi + 1))
+          errors.push_back($sformatf("internal trigger for crossing %0d marked during a clear", s));
+        if (marked < clears[c].decode_cycle && entry.t > clears[c].last_crossing) return;
+      end
+      if (entry.t <= flushed_crossing) begin
+        errors.push_back($sformatf("internal trigger at crossing %0d found after its crossing was handled", entry.t));
+        return;
+      end
+      position = trigger_map.size();
+      while (position > 0 && trigger_map[position-1].t >= entry.t) position--;
+      if (position < trigger_map.size() && trigger_map[position].t == entry.t) return;
+      trigger_map.insert(position, entry);
+    endfunction
+
+    // ==== Region buffers ====
+
+    // Masks and hit-OR groups in force at the given cycle, which only moves forward
+    function void config_at(longint unsigned cycle);
+      while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle <= cycle) begin
+        config_pos++;
+        foreach (active_mask[r]) begin
+          active_mask[r] = configs[config_pos].regions[r].mask;
+          active_group[r] = configs[config_pos].regions[r].group;
+        end
+      end
+    endfunction
+
+    // Records of every crossing up to last, from the hits in order, each
+    // settled against what its region's buffer may still hold
+    function void build_records(longint last);
+      while (built_crossing < last) begin
+        longint c = built_crossing + 1;
+        int unsigned slot = c % RING;
+        bit [3:0] hit_or = 0;
+        built_crossing = c;
+        ring_crossing[slot] = c;
+        ring_records[slot].delete();
+        ring_events[slot].delete();
+
+        while (hit_pos < hits.size() && longint'(hits[hit_pos].crossing) <= c) begin
+          tb_hit_t hit = hits[hit_pos];
+          int unsigned region = hit.col * region_rows + hit.row;
+          int index;
+          hit_pos++;
+          if (longint'(hit.crossing) < c) begin
+            errors.push_back($sformatf("hit of crossing %0d reached the model after its records were built",
+                                       hit.crossing));
+            continue;
+          end
+          config_at(hit.cycle);
+          if (active_mask[region][hit.pixel]) continue;
+          if (record_crossing[region] != c) begin
+            ring_record_t entry;
+            entry.rec.col = hit.col;
+            entry.rec.row = hit.row;
+            entry.rec.hitmap = 0;
+            entry.rec.phase = 0;
+            entry.rec.tot = 0;
+            entry.region = region;
+            entry.hits = 0;
+            entry.status = REC_MUST;
+            entry.lost = 0;
+            record_crossing[region] = c;
+            record_of_region[region] = ring_records[slot].size();
+            ring_records[slot].push_back(entry);
+          end
+          index = record_of_region[region];
+          if (ring_records[slot][index].rec.hitmap[hit.pixel]) continue;
+          ring_records[slot][index].rec.hitmap[hit.pixel] = 1'b1;
+          ring_records[slot][index].rec.phase[hit.pixel] = 4'(hit.phase);
+          ring_records[slot][index].rec.tot[hit.pixel] = 4'(hit.tot);
+          ring_records[slot][index].hits++;
+        end
+
+        config_at(cycle_of(c + 1));
+        foreach (ring_records[slot][n]) begin
+          settle_record(c, slot, n);
+          hit_or[active_group[ring_records[slot][n].region]] = 1'b1;
+        end
+
+        // hit-OR self-trigger
+        if (hit_or != 0) begin
+          bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
+          bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
+          if (ctrl[4] && table_bits[hit_or]) begin
+            self_triggers.push_back(c);
+            mark_internal(c, cycle_of(c + 1));
           end
         end
       end
+    endfunction
+
+    // Each record is surely stored, surely lost or either, from the earlier
+    // records of its region that may or must still hold an entry
+    function void settle_record(longint c, int unsigned record_slot, int unsigned index);
+      ring_record_t entry = ring_records[record_slot][index];
+      int unsigned region = entry.region;
+      int unsigned upper = 0;
+      int unsigned lower = 0;
+      held_entry_t fresh;
+
+      // After a latency decrease the skipped stamps may take a while to
+      // sweep, so the longest latency of the last SWEEP_MARGIN crossings
+      // bounds what can still be held.
+      longint held_upper = longint'(latency_max(c - SWEEP_MARGIN, c)) + D_EXP + 1;
+
+      // entries past every latency window stay only while matched
+      while (held[region].size() != 0 && c - held[region][0].crossing > longint'(max_latency) + D_EXP + 1 + V_MARGIN &&
+             !matched_held(held[region][0].crossing, c))
+        void'(held[region].pop_front());
+
+      foreach (held[region][j]) begin
+        longint cj = held[region][j].crossing;
+        longint held_lower = longint'(latency_min(cj - V_MARGIN, c + V_MARGIN)) + D_EXP - 1;
+        bit expiry_upper = (c - cj) <= held_upper;
+        bit expiry_lower = (c - cj) <= held_lower;
+        bit matched_upper = 0;
+        bit unmatched_lower = 1;
+        int unsigned slot = cj % RING;
+        if (ring_crossing[slot] == cj) begin
+          foreach (ring_events[slot][m]) begin
+            int k = ring_events[slot][m];
+            longint unsigned freed = (k + 1 < headers.size()) ? headers[k+1] : NEVER;
+            if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN) && freed >= cycle_of(c)) matched_upper = 1;
+            if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN)) unmatched_lower = 0;
+          end
+        end
+        if (expiry_upper || matched_upper) upper++;
+        if (held[region][j].must && expiry_lower && unmatched_lower && !cleared_between(cj, c)) lower++;
+      end
+      entry.status = (upper < buffer_depth) ? REC_MUST : REC_OVERFLOW;
+      entry.lost = lower >= buffer_depth;
+      if (entry.lost || entry.status == REC_OVERFLOW) begin
+        lost_record_crossings.push_back(c);
+        lost_record_sure.push_back(entry.lost);
+      end
+      ring_records[record_slot][index] = entry;
+      fresh.crossing = c;
+      fresh.must = entry.status == REC_MUST;
+      held[region].push_back(fresh);
+    endfunction
+
+    function bit matched_held(longint cj, longint c);
+      int unsigned slot = cj % RING;
+      if (ring_crossing[slot] != cj) return 0;
+      foreach (ring_events[slot][m]) begin
+        int k = ring_events[slot][m];
+        longint unsigned freed = (k + 1 < headers.size()) ? headers[k+1] : NEVER;
+        if (freed >= cycle_of(c)) return 1;
+      end
+      return 0;
     endfunction
 
     function bit cleared_between(longint older, longint newer);
@@ -574,140 +1371,112 @@ package sgr_model_pkg;
       return 0;
     endfunction
 
-    // Region buffers: each record is surely stored, surely lost or either
-    function void fill_records(longint unsigned rx_header_cycles[$]);
-      tb_record_t records[longint][int];
-      rec_status_e status[longint][int];
-      longint region_crossings[int][$];
-      int data_events_of[longint][$];
-      longint crossings[$];
+    // ==== Settling ====
 
-      // records from hits
-      foreach (hits[h]) begin
-        int region = int'(hits[h].col * region_rows + hits[h].row);
-        longint crossing = longint'(hits[h].crossing);
-        if (!records.exists(crossing) || !records[crossing].exists(region)) begin
-          tb_record_t rec;
-          rec.col = hits[h].col;
-          rec.row = hits[h].row;
-          rec.hitmap = 0;
-          rec.phase = 0;
-          rec.tot = 0;
-          records[crossing][region] = rec;
-          region_crossings[region].push_back(crossing);
-        end
-        records[crossing][region].hitmap[hits[h].pixel] = 1'b1;
-        records[crossing][region].phase[hits[h].pixel] = 4'(hits[h].phase);
-        records[crossing][region].tot[hits[h].pixel] = 4'(hits[h].tot);
-      end
-
-      foreach (events[k]) if (events[k].may_data) data_events_of[events[k].selected].push_back(k);
-
-      foreach (region_crossings[region]) begin
-        longint list[$] = region_crossings[region];
-        for (int i = 0; i < list.size(); i++) begin
-          longint c = list[i];
-          int unsigned upper = 0;
-          int unsigned lower = 0;
-
-          // After a latency decrease the skipped stamps may take a while to
-          // sweep, so the longest latency of the last SWEEP_MARGIN crossings
-          // bounds what can still be held.
-          longint held_upper = longint'(latency_max(c - SWEEP_MARGIN, c)) + D_EXP + 1;
-          for (int j = 0; j < i; j++) begin
-            longint cj = list[j];
-            longint held_lower = longint'(latency_min(cj - V_MARGIN, c + V_MARGIN)) + D_EXP - 1;
-            bit expiry_upper = (c - cj) <= held_upper;
-            bit expiry_lower = (c - cj) <= held_lower;
-            bit matched_upper = 0;
-            bit unmatched_lower = 1;
-            if (data_events_of.exists(cj)) begin
-              foreach (data_events_of[cj][m]) begin
-                int k = data_events_of[cj][m];
-                longint unsigned freed = (k + 1 < rx_header_cycles.size()) ? rx_header_cycles[k+1] : NEVER;
-                if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN) && freed >= cycle_of(c)) matched_upper = 1;
-                if (events[k].decode_cycle <= cycle_of(c + STORE_MARGIN)) unmatched_lower = 0;
-              end
-            end
-            if (expiry_upper || matched_upper) upper++;
-            if (status[cj][region] == REC_MUST && expiry_lower && unmatched_lower && !cleared_between(cj, c)) lower++;
-          end
-          status[c][region] = (upper < buffer_depth) ? REC_MUST : REC_OVERFLOW;
-          if (lower >= buffer_depth) records[c][region].hitmap = 0;
+    // Clears after the trigger decide how an event may end. Call once the
+    // next event's header is in, or at the end of the epoch.
+    function void settle_event(int k);
+      longint unsigned done;
+      if (events[k].settled) return;
+      done = (k + 1 < headers.size()) ? headers[k+1] : NEVER;
+      events[k].settled = 1;
+      foreach (clears[c]) begin
+        if (events[k].may_data && events[k].decode_cycle < clears[c].decode_cycle &&
+            done >= clears[c].decode_cycle) begin
+          events[k].may_cut = 1;
+          events[k].may_dropped = 1;
+          if (events[k].decode_cycle + CLEAR_TTC_CYCLES >= clears[c].decode_cycle) events[k].may_incomplete = 1;
         end
       end
+      events[k].clear_window = in_clear_window(events[k].selected);
+      if (events[k].clear_window) foreach (events[k].records[n]) events[k].records[n].status = REC_FREE;
+    endfunction
 
-      // lost records: hitmap cleared above marks a surely lost record
-      foreach (events[k]) begin
-        longint s = events[k].selected;
-        events[k].records.delete();
-        events[k].clear_window = in_clear_window(s);
-        if (!records.exists(s)) continue;
-        foreach (records[s][region]) begin
-          exp_record_t item;
-          if (records[s][region].hitmap == 0) begin
-            events[k].certain_lost++;
-            continue;
-          end
-          item.rec = records[s][region];
-          item.status = status[s][region];
-          if (item.status == REC_OVERFLOW) events[k].possible_lost++;
-          if (events[k].clear_window) item.status = REC_FREE;
-          events[k].records.push_back(item);
-        end
-      end
+    // Whether event k can be settled in streaming use
+    function bit event_ready(int k);
+      if (k >= events.size()) return 0;
+      if (k + 1 >= headers.size()) return 0;
+      return flushed_crossing > events[k].trigger_crossing + 12 &&
+             flushed_crossing > crossing_of(headers[k+1]) + 1;
+    endfunction
 
-      // lost-record counter bounds
-      lost_record_list.delete();
-      foreach (records[c]) begin
-        foreach (records[c][region]) begin
-          if (records[c][region].hitmap == 0) lost_record_list.push_back({c, 2'd2});
-          else if (status[c][region] == REC_OVERFLOW) lost_record_list.push_back({c, 2'd1});
-        end
+    function void settle_replies();
+      foreach (replies[n]) begin
+        if (replies[n].addr < 16) continue;
+        counters_at(replies[n].decode_cycle, replies[n].cmd_errors, replies[n].lock_losses,
+                    replies[n].latency_rejects);
+        replies[n].lo = 16'(counter_lo[replies[n].addr-16]);
+        replies[n].hi = 16'(counter_hi[replies[n].addr-16]);
       end
     endfunction
 
-    bit [65:0] lost_record_list[$];
-
-    // Counter bounds for everything decoded before the given cycle
+    // Counter bounds for everything decoded before the given cycle, since the
+    // last counter clear. An increment near a clear may fall on either side.
     function void counters_at(longint unsigned cycle, int unsigned cmd_errors, int unsigned lock_losses,
                               int unsigned latency_rejects);
+      longint unsigned cleared = 0;
+      bit was_cleared = 0;
+      foreach (counter_clears[n]) begin
+        if (counter_clears[n] < cycle) begin
+          cleared = counter_clears[n];
+          was_cleared = 1;
+        end
+      end
       counter_lo = '{default: 0};
       counter_hi = '{default: 0};
       foreach (events[k]) begin
-        if (events[k].decode_cycle >= cycle) continue;
-        counter_lo[0]++;
-        counter_hi[0]++;
-        if (events[k].may_dropped) counter_hi[1]++;
-        if (events[k].must_dropped) counter_lo[1]++;
-        if (!events[k].may_data && !events[k].may_dropped) counter_lo[3]++;
-        if (events[k].may_incomplete) counter_hi[3]++;
+        bit sure;
+        if (events[k].decode_cycle >= cycle) break;
+        if (was_cleared && events[k].decode_cycle + COUNTER_MARGIN < cleared) continue;
+        sure = !was_cleared || events[k].decode_cycle > cleared + COUNTER_MARGIN;
+        if (sure) counter_lo[CNT_TRIGGERS]++;
+        counter_hi[CNT_TRIGGERS]++;
+        if (events[k].may_dropped) counter_hi[CNT_DROPPED]++;
+        if (events[k].must_dropped && sure) counter_lo[CNT_DROPPED]++;
+        if (!events[k].may_data && !events[k].may_dropped && sure) counter_lo[CNT_INCOMPLETE]++;
+        if (events[k].may_incomplete) counter_hi[CNT_INCOMPLETE]++;
         if (events[k].records.size() > MAX_RECORDS) begin
-          counter_lo[5]++;
-          counter_hi[5]++;
+          if (sure) counter_lo[CNT_TRUNCATED]++;
+          counter_hi[CNT_TRUNCATED]++;
         end
       end
-      foreach (lost_record_list[n]) begin
-        longint c = longint'(lost_record_list[n][65:2]);
-        if (cycle_of(c + 1) + 20 >= cycle) continue;
-        if (lost_record_list[n][1:0] == 2) counter_lo[4]++;
-        counter_hi[4]++;
+      foreach (lost_record_crossings[n]) begin
+        longint unsigned at = cycle_of(lost_record_crossings[n] + 1);
+        if (at + 20 >= cycle) continue;
+        if (was_cleared && at + COUNTER_MARGIN < cleared) continue;
+        if (lost_record_sure[n] && (!was_cleared || at > cleared + COUNTER_MARGIN)) counter_lo[CNT_LOST_RECORDS]++;
+        counter_hi[CNT_LOST_RECORDS]++;
       end
       foreach (lost_cycles[n]) begin
         if (lost_cycles[n] >= cycle) continue;
-        counter_lo[2]++;
-        counter_hi[2]++;
+        if (was_cleared && lost_cycles[n] + COUNTER_MARGIN < cleared) continue;
+        if (!was_cleared || lost_cycles[n] > cleared + COUNTER_MARGIN) counter_lo[CNT_LOST]++;
+        counter_hi[CNT_LOST]++;
       end
-      counter_lo[6] = cmd_errors;
-      counter_hi[6] = cmd_errors;
-      counter_lo[7] = lock_losses;
-      counter_hi[7] = lock_losses;
-      counter_lo[10] = latency_rejects;
-      counter_hi[10] = latency_rejects;
+      foreach (upsets[n]) begin
+        if (upsets[n] >= cycle) continue;
+        if (was_cleared && upsets[n] + COUNTER_MARGIN < cleared) continue;
+        if (upsets[n] + COUNTER_MARGIN < cycle && (!was_cleared || upsets[n] > cleared + COUNTER_MARGIN))
+          counter_lo[CNT_TMR_CORRECTIONS]++;
+        counter_hi[CNT_TMR_CORRECTIONS]++;
+      end
+      counter_lo[CNT_CMD_ERRORS] = cmd_errors;
+      counter_hi[CNT_CMD_ERRORS] = cmd_errors;
+      counter_lo[CNT_LOCK_LOSSES] = lock_losses;
+      counter_hi[CNT_LOCK_LOSSES] = lock_losses;
+      counter_lo[CNT_LATENCY_REJECTS] = latency_rejects;
+      counter_hi[CNT_LATENCY_REJECTS] = latency_rejects;
       for (int n = 0; n < N_COUNTERS; n++) begin
         if (counter_lo[n] > 32'hFFFF) counter_lo[n] = 32'hFFFF;
         if (counter_hi[n] > 32'hFFFF) counter_hi[n] = 32'hFFFF;
       end
+    endfunction
+
+    // Enabled injection pixels of a region at a cycle, as o_inject must show them
+    function bit [15:0] inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row);
+      int unsigned epoch = 0;
+      foreach (configs[n]) if (configs[n].cycle <= cycle) epoch = n;
+      return configs[epoch].regions[col*region_rows+row].inject_enable;
     endfunction
 
   endclass

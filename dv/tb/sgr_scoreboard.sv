@@ -17,6 +17,14 @@ package sgr_scoreboard_pkg;
     int unsigned incomplete_seen;
     int unsigned overflow_seen;
     int unsigned cut_seen;
+    int unsigned lost_seen;
+    int unsigned truncated_seen;
+    longint unsigned hits_read;
+
+    // Streaming use: received events, checked in order once the model has
+    // settled them
+    tb_event_t received[$];
+    int unsigned next_check = 0;
 
     // The environment self-test counts failures instead of stopping
     bit count_only = 0;
@@ -66,7 +74,8 @@ package sgr_scoreboard_pkg;
                               exp.trigger_crossing, exp.selected, exp.decode_cycle);
       bit header_only;
       bit cut;
-      bit seen[int];
+      bit seen[];
+      int expected_at[int];
       int unsigned missing_overflow = 0;
       int unsigned missing_free = 0;
       bit must_overflow;
@@ -80,6 +89,8 @@ package sgr_scoreboard_pkg;
                            flags_text(got)));
       if (exp.must_dropped && !got.dropped)
         fail(at, $sformatf("%s expected a dropped event (every slot taken), seen %s", what, flags_text(got)));
+      if (got.lost) lost_seen++;
+      if (got.truncated) truncated_seen++;
       if (got.truncated != (exp.records.size() > MAX_RECORDS))
         fail(at, $sformatf("%s truncated flag, expected %0d, seen %s", what, exp.records.size() > MAX_RECORDS,
                            flags_text(got)));
@@ -112,22 +123,24 @@ package sgr_scoreboard_pkg;
         return;
       end
 
-      // records
+      // records, matched by region
+      seen = new[exp.records.size()];
+      foreach (exp.records[e]) expected_at[exp.records[e].rec.col * 65536 + exp.records[e].rec.row] = e;
       foreach (got.records[r]) begin
-        int found = -1;
-        foreach (exp.records[e]) begin
-          if (exp.records[e].rec.col == got.records[r].col && exp.records[e].rec.row == got.records[r].row) found = e;
-        end
-        if (found < 0) begin
+        int key = got.records[r].col * 65536 + got.records[r].row;
+        int found;
+        if (!expected_at.exists(key)) begin
           fail(at, $sformatf("%s unexpected record %s", what, record_text(got.records[r])));
           continue;
         end
-        if (seen.exists(found))
+        found = expected_at[key];
+        if (seen[found])
           fail(at, $sformatf("%s record read twice %s", what, record_text(got.records[r])));
         seen[found] = 1;
         if (!same_record(exp.records[found].rec, got.records[r]))
           fail(at, $sformatf("%s record expected %s, seen %s", what, record_text(exp.records[found].rec),
                              record_text(got.records[r])));
+        hits_read += $countones(got.records[r].hitmap);
         records_checked++;
       end
       cut = got.records.size() < got.record_count;
@@ -137,7 +150,7 @@ package sgr_scoreboard_pkg;
         fail(at, $sformatf("%s header counts %0d records, %0d received", what, got.record_count, got.records.size()));
       if (cut) cut_seen++;
       foreach (exp.records[e]) begin
-        if (seen.exists(e)) continue;
+        if (seen[e]) continue;
         case (exp.records[e].status)
           REC_MUST: begin
             if (!(exp.may_cut || may_be_partial))
@@ -211,6 +224,59 @@ package sgr_scoreboard_pkg;
                                        got[n].addr));
         next = (got[n].addr == LAST_COUNTER_ADDR) ? FIRST_COUNTER_ADDR : got[n].addr + 1;
       end
+    endfunction
+
+    // Streaming use: one received event
+    function void add_event(tb_event_t got);
+      received.push_back(got);
+    endfunction
+
+    // Every received event that the model has settled
+    function void check_ready(sgr_ref_model model);
+      foreach (model.errors[n]) fail(0, $sformatf("model: %s", model.errors[n]));
+      while (next_check < received.size() && model.event_ready(next_check)) begin
+        model.settle_event(next_check);
+        check_event(next_check, model.events[next_check], received[next_check], 0);
+        next_check++;
+      end
+    endfunction
+
+    // End of a streaming run: the rest of the events, the replies and the
+    // counter rotation
+    function void finish(sgr_ref_model model, tb_service_t services[$], bit check_counter_rotation = 1);
+      model.finish();
+      foreach (model.errors[n]) fail(0, $sformatf("model: %s", model.errors[n]));
+      if (received.size() > model.events.size())
+        fail(received[model.events.size()].header_cycle,
+             $sformatf("expected %0d events, received %0d (next %s)", model.events.size(), received.size(),
+                       header_text(received[model.events.size()].count, received[model.events.size()].tag,
+                                   received[model.events.size()].event_num)));
+      if (received.size() < model.events.size())
+        fail(received.size() > 0 ? received[received.size()-1].header_cycle : 0,
+             $sformatf("expected %0d events, received %0d", model.events.size(), received.size()));
+      for (; next_check < received.size(); next_check++)
+        check_event(next_check, model.events[next_check], received[next_check], 0);
+      check_replies(model.replies, services);
+      if (check_counter_rotation) check_rotation(services);
+    endfunction
+
+    // Figures of the rate test, from the events checked so far
+    function longint unsigned hits_in_triggered_crossings(sgr_ref_model model);
+      longint unsigned total = 0;
+      for (int k = 0; k < int'(events_checked) && k < model.events.size(); k++) total += model.events[k].hits;
+      return total;
+    endfunction
+
+    function real readout_fraction(sgr_ref_model model);
+      longint unsigned total = hits_in_triggered_crossings(model);
+      return (total == 0) ? 1.0 : real'(hits_read) / real'(total);
+    endfunction
+
+    function void rate_report(sgr_ref_model model);
+      $display("rate [%s seed %0d]: %0d hits in triggered crossings, %0d read out (%.4f%%); %0d events, %0d dropped, %0d lost triggers (%0d lost flags), %0d incomplete, %0d with overflow, %0d truncated",
+               setup, seed, hits_in_triggered_crossings(model), hits_read, 100.0 * readout_fraction(model),
+               events_checked, dropped_seen, model.lost_cycles.size(), lost_seen, incomplete_seen, overflow_seen,
+               truncated_seen);
     endfunction
 
     function void summary();
