@@ -103,12 +103,15 @@ module tb_top
   longint unsigned framer_headers[$];
   longint unsigned framer_words[$];
 
+  // The flat netlist has no framer scope, so the tests that read these queues need the RTL
+`ifndef SGR_NETLIST
   always @(posedge clk) begin
     if (u_dut.u_framer.i_word_valid && u_dut.u_framer.o_word_ready) begin
       framer_words.push_back(cycle);
       if (u_dut.u_framer.i_word.control) framer_headers.push_back(cycle);
     end
   end
+`endif
 
   // Run control
   string test_name;

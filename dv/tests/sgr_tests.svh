@@ -761,43 +761,27 @@ task automatic start_after_quiet(int unsigned latency);
   wait_crossing(start + 300 + latency + 20);
 endtask
 
-// In PRBS mode the framer's input FIFO takes exactly 8 event words, counted
-// at the observation point. An event of this test is a header and at most one
-// record in one data word, so the events that entered the framer whole are
-// known, and their slots and queue entries are free. The event builder can
-// also finish events that have not reached the framer, which the
-// specification leaves open, so both numbers are read from the stream and
-// may reach 64 + 8 and 32 + 8.
-localparam int unsigned FRAMER_FIFO_WORDS = 8;
-
-task automatic measure_prbs_capacity(int unsigned prbs_words);
-  int unsigned whole = 0;
-  int unsigned words = 0;
+// In PRBS mode the event builder takes no event, so no event word reaches
+// the framer, exactly 64 events queue and exactly 32 of them hold slots. The
+// stream after PRBS mode shows both numbers, the last queued event with the
+// lost flag.
+task automatic check_prbs_capacity(int unsigned prbs_words);
   int unsigned queued = 0;
   int unsigned data = 0;
   bit seen_lost = 0;
   for (int n = epoch_first_event; n < u_rx.events.size() && !seen_lost; n++) begin
-    if (u_rx.events[n].record_count > 1)
-      $fatal(1, "FAIL [%s seed %0d]: test setup: event %0d in PRBS mode has %0d records", setup, seed,
-             n - epoch_first_event, u_rx.events[n].record_count);
-    words += 1 + u_rx.events[n].record_count;
-    if (words <= prbs_words) whole++;
     queued++;
     if (!u_rx.events[n].dropped && !u_rx.events[n].incomplete) data++;
     seen_lost = u_rx.events[n].lost;
   end
-  $display("queue_full: %0d words and %0d whole events entered the framer in PRBS mode, %0d events queued, %0d with data",
-           prbs_words, whole, queued, data);
-  if (prbs_words != FRAMER_FIFO_WORDS)
-    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d event words to enter the framer in PRBS mode, seen %0d",
-           setup, seed, cycle, FRAMER_FIFO_WORDS, prbs_words);
-  if (!seen_lost || queued < EVENT_QUEUE_DEPTH + whole || queued > EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS ||
-      data < SLOTS + whole || data > SLOTS + FRAMER_FIFO_WORDS)
-    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d to %0d events queued and %0d to %0d with data in PRBS mode, the last with the lost flag, seen %0d queued (lost flag %0d) and %0d with data",
-           setup, seed, cycle, EVENT_QUEUE_DEPTH + whole, EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS, SLOTS + whole,
-           SLOTS + FRAMER_FIFO_WORDS, queued, seen_lost, data);
-  model.queue_capacity = queued;
-  model.slot_capacity = data;
+  $display("queue_full: %0d event words entered the framer in PRBS mode, %0d events queued, %0d with data",
+           prbs_words, queued, data);
+  if (prbs_words != 0)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected no event word to enter the framer in PRBS mode, seen %0d",
+           setup, seed, cycle, prbs_words);
+  if (!seen_lost || queued != EVENT_QUEUE_DEPTH || data != SLOTS)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events queued in PRBS mode, the last with the lost flag, and %0d with data, seen %0d queued (lost flag %0d) and %0d with data",
+           setup, seed, cycle, EVENT_QUEUE_DEPTH, SLOTS, queued, seen_lost, data);
 endtask
 
 // PRBS mode holds every event back until the queue overflows
@@ -847,11 +831,11 @@ task automatic test_queue_full();
   start_after_quiet(latency);
   read_counters();
   drain();
-  measure_prbs_capacity(prbs_words);
+  check_prbs_capacity(prbs_words);
   check_epoch();
-  expect_model(model.lost_cycles.size() == triggers - model.queue_capacity, $sformatf("model lost %0d triggers, expected %0d",
-                                                                     model.lost_cycles.size(),
-                                                                     triggers - model.queue_capacity));
+  expect_model(model.lost_cycles.size() == triggers - EVENT_QUEUE_DEPTH,
+               $sformatf("model lost %0d triggers, expected %0d", model.lost_cycles.size(),
+                         triggers - EVENT_QUEUE_DEPTH));
   check_link_clean();
 endtask
 
