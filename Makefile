@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols clean
+.PHONY: all lint test elab formal mutants symbols clean
 
 all: lint elab test
 
@@ -54,6 +54,10 @@ elab:
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
+
+# SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md
+formal:
+	python3 scripts/run_formal.py --jobs $(JOBS)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

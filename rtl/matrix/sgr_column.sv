@@ -523,11 +523,20 @@ module sgr_column
 `ifndef SYNTHESIS
   logic [REGION_ROWS-1:0] granted_rows_r;
   slot_ptr_t seen_ptr_r;
+  logic popped_r;
+  slot_t popped_slot_r;
+  logic [CREDIT_W-1:0] enabled_r;
+  logic hold_r;
+  col_record_t hold_record_r;
+  slot_ptr_t passed_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       granted_rows_r <= '0;
       seen_ptr_r <= '0;
+      popped_r <= 1'b0;
+      popped_slot_r <= '0;
+      enabled_r <= '0;
     end else begin
       if (gather) begin
         granted_rows_r <= '0;
@@ -537,13 +546,42 @@ module sgr_column
       if (base_trigger) begin
         seen_ptr_r <= seen_ptr_r + 1'b1;
       end
+      if (pop) begin
+        popped_r <= 1'b1;
+        popped_slot_r <= o_record.slot;
+      end
+      if (gather) begin
+        enabled_r <= '0;
+      end else if (grant_enable && enabled_r != '1) begin
+        enabled_r <= enabled_r + 1'b1;
+      end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+      hold_record_r <= '0;
+      passed_last_r <= '0;
+    end else begin
+      hold_r <= o_valid && !i_ready && !clear;
+      hold_record_r <= o_record;
+      passed_last_r <= clear ? '0 : passed_ptr_r;
+    end
+  end
+
+`ifndef FORMAL
+  a_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_record
+  ));
+`endif
+
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !push || fifo_ready);
   a_fifo_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fifo_count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop || fifo_count != '0);
   a_credit_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(credit_r) + 32'(inflight_r) + 32'(fifo_count) == COL_FIFO_DEPTH);
@@ -551,39 +589,46 @@ module sgr_column
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (region_grant & ~region_req) == '0);
   a_grant_once_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    grant |-> !granted_rows_r[ROW_INDEX_W'(grant_row)]);
+    !grant || !granted_rows_r[ROW_INDEX_W'(grant_row)]);
   a_grant_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> 32'(grant_row) < REGION_ROWS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !grant || 32'(grant_row) < REGION_ROWS);
   a_trigger_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    base_trigger |-> base_ctrl_r.bcast.slot == seen_ptr_r[SLOT_W-1:0]);
+    !base_trigger || base_ctrl_r.bcast.slot == seen_ptr_r[SLOT_W-1:0]);
   a_push_in_read_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> SLOT_PTR_W'(down_slot_r[0] - passed_ptr_r[SLOT_W-1:0])
+    !push || SLOT_PTR_W'(down_slot_r[0] - passed_ptr_r[SLOT_W-1:0])
         <= SLOT_PTR_W'(read_ptr_r - passed_ptr_r));
+  // Records leave between the last one out and the slot being read
+  a_records_in_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    !(pop && popped_r) || SLOT_W'(o_record.slot - popped_slot_r)
+        <= SLOT_W'(read_ptr_r[SLOT_W-1:0] - popped_slot_r));
+  a_slot_finishes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    !granting_r || enabled_r <= CREDIT_W'(REGION_ROWS));
   a_passed_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    SLOT_PTR_W'(passed_ptr_r - $past(
-      passed_ptr_r
-  )) <= 1);
+    SLOT_PTR_W'(passed_ptr_r - passed_last_r) <= 1);
   a_passed_behind_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     SLOT_PTR_W'(read_ptr_r - passed_ptr_r) <= 1);
-  a_hold_valid :
+  a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    o_valid && !i_ready |=> o_valid && $stable(
-      o_record
-  ));
+    !hold_r || (o_valid && o_record == hold_record_r));
 
   for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_record_check
+    logic [REGION_ROWS-1:0] segment_grants;
+    assign segment_grants = region_grant & segment_mask(segment);
+
     a_one_grant_per_segment :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        region_grant & segment_mask(segment)
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (segment_grants & (segment_grants - 1'b1)) == '0);
 
     a_record_after_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      select_valid_r[segment] |-> region_record_valid[ROW_INDEX_W'(select_row_r[segment])]);
+      !select_valid_r[segment] || region_record_valid[ROW_INDEX_W'(select_row_r[segment])]);
 
     if (segment + 1 < SEGMENTS) begin : g_merge
       a_no_merge_collision :
@@ -591,6 +636,18 @@ module sgr_column
         !(select_valid_r[segment] && down_valid_r[segment+1]));
     end
   end
+
+`ifdef FORMAL
+  c_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant);
+  c_slot_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_done && granted_rows_r != '0);
+  c_two_slots_out :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop && popped_r && o_record.slot != popped_slot_r);
+  c_grant_under_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant && o_valid && !i_ready);
+`endif
 `endif
 
 endmodule

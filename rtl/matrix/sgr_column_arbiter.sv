@@ -91,9 +91,12 @@ module sgr_column_arbiter
 `ifndef SYNTHESIS
   a_candidate_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_grant |-> requests_r[winner][candidate_r[winner]]);
+    !o_grant || requests_r[winner][candidate_r[winner]]);
   a_no_load_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_load |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !i_load || !o_busy);
+  a_candidate_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_grant || (requests_r[winner] & ((GROUP_ROWS'(1) << candidate_r[winner]) - 1'b1)) == '0);
 `endif
 
 endmodule

@@ -182,24 +182,33 @@ module sgr_builder_merge
 
   // Assertions
 `ifndef SYNTHESIS
+  logic flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
+
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((i_col_valid & col_ready_r) & ~buffer_ready) == '0);
   a_pop_current_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flush |-> (buffer_pop & ~buffer_match) == '0);
+    i_flush || (buffer_pop & ~buffer_match) == '0);
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buffer_pop & ~buffer_valid) == '0);
   a_pop_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable && !i_flush |-> buffer_pop == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable || i_flush || buffer_pop == '0);
   a_one_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(group_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (group_pop & (group_pop - 1'b1)) == '0);
   a_merged_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && i_ready && i_enable |-> o_record.slot == i_slot);
+    !(o_valid && i_ready && i_enable) || o_record.slot == i_slot);
   a_flush_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_flush) |-> o_col_ready == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !flush_r || o_col_ready == '1);
 `endif
 
 endmodule

@@ -26,11 +26,11 @@ module sgr_builder_rr #(
   // Assertions
 `ifndef SYNTHESIS
   a_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & (o_grant - 1'b1)) == '0);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_request) == '0);
   a_grant_when_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_request != '0 |-> o_grant != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_request == '0 || o_grant != '0);
 `endif
 
 endmodule

@@ -94,8 +94,10 @@ module sgr_builder_sum
 
   // Assertions
 `ifndef SYNTHESIS
+`ifndef FORMAL
   a_sum_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_sum));
+`endif
 `endif
 
 endmodule

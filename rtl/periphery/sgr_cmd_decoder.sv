@@ -359,32 +359,189 @@ module sgr_cmd_decoder
 
   // Assertions
 `ifndef SYNTHESIS
-  a_frame_when_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_valid |-> o_locked);
+  localparam logic [2*SYMBOL_W-1:0] SYNC_FRAME = {
+    SYMBOL_TABLE[SYM_SYNC], SYMBOL_TABLE[SYM_SYNC_SECOND]
+  };
+
+  // Frame classification from the raw bits, kept apart from the decode logic
+  function automatic symbol_t table_entry(input logic [SYMBOL_W-1:0] code);
+    symbol_t entry;
+    entry = '0;
+    for (int unsigned v = 0; v < SYMBOLS; v++) begin
+      if (SYMBOL_TABLE[v] == code) begin
+        entry = {1'b1, VALUE_W'(v)};
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic raw_bad(input logic [2*SYMBOL_W-1:0] bits);
+    symbol_t high;
+    symbol_t low;
+    high = table_entry(bits[2*SYMBOL_W-1:SYMBOL_W]);
+    low  = table_entry(bits[SYMBOL_W-1:0]);
+    return !high.valid || !low.valid || (high.value >= FIRST_RESERVED)
+        || ((high.value == SYM_SYNC) && (low.value != SYM_SYNC_SECOND));
+  endfunction
+
+  function automatic logic raw_corrupt(input logic [2*SYMBOL_W-1:0] bits);
+    return !table_entry(bits[2*SYMBOL_W-1:SYMBOL_W]).valid
+        || !table_entry(bits[SYMBOL_W-1:0]).valid;
+  endfunction
+
+  function automatic logic raw_trigger(input logic [2*SYMBOL_W-1:0] bits);
+    logic [VALUE_W-1:0] value;
+    value = table_entry(bits[2*SYMBOL_W-1:SYMBOL_W]).value;
+    return !raw_corrupt(bits) && (value != '0) && (value <= FIRST_TRIGGER_LAST);
+  endfunction
+
+  localparam int unsigned RUN_W = SYNC_COUNT_W;
+
+  logic raw_sync;
+  logic raw_slip;
+  logic [2*SYMBOL_W-1:0] acted_bits_r;
+  logic [NIBBLES_PER_FRAME-1:0][RUN_W-1:0] sync_run_r;
+  logic [NIBBLES_PER_FRAME-1:0][RUN_W-1:0] sync_seen_r;
+  logic [RUN_W-1:0] bad_run_r;
+  logic [RUN_W-1:0] corrupt_run_r;
+  logic [RUN_W-1:0] slip_run_r;
+  logic locked_d_r;
+  logic lock_loss_d_r;
+  logic [1:0] frame_gap_r;
+
+  assign raw_sync = (frame_bits == SYNC_FRAME);
+  assign raw_slip = table_entry(frame_bits[2*SYMBOL_W-1:SYMBOL_W]) == {1'b1, SYM_SYNC_SECOND};
+
+  // Sync runs per alignment while searching, bad and slip runs while locked
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acted_bits_r <= '0;
+      sync_run_r <= '0;
+      sync_seen_r <= '0;
+      bad_run_r <= '0;
+      corrupt_run_r <= '0;
+      slip_run_r <= '0;
+      locked_d_r <= 1'b0;
+      lock_loss_d_r <= 1'b0;
+      frame_gap_r <= 2'd3;
+    end else begin
+      locked_d_r <= locked_r;
+      lock_loss_d_r <= o_lock_loss;
+      if (o_frame_valid) begin
+        frame_gap_r <= '0;
+      end else if (frame_gap_r != 2'd3) begin
+        frame_gap_r <= frame_gap_r + 1'b1;
+      end
+      if (lock_frame) begin
+        acted_bits_r <= frame_bits;
+      end
+
+      if (locked_r) begin
+        sync_run_r  <= '0;
+        sync_seen_r <= '0;
+      end else if (take) begin
+        sync_run_r[position_r] <= raw_sync ? sync_run_r[position_r] + 1'b1 : '0;
+        if (raw_sync && sync_seen_r[position_r] < RUN_W'(SYNC_FRAMES_TO_LOCK)) begin
+          sync_seen_r[position_r] <= sync_seen_r[position_r] + 1'b1;
+        end
+      end
+
+      if (!locked_r) begin
+        bad_run_r <= '0;
+        corrupt_run_r <= '0;
+        slip_run_r <= '0;
+      end else if (lock_frame) begin
+        bad_run_r <= raw_bad(frame_bits) ? bad_run_r + 1'b1 : '0;
+        corrupt_run_r <= raw_corrupt(frame_bits) ? corrupt_run_r + 1'b1 : '0;
+        if (raw_sync) begin
+          slip_run_r <= '0;
+        end else if (raw_slip) begin
+          slip_run_r <= slip_run_r + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
   a_frame_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_valid |=> !o_frame_valid ##1 !o_frame_valid ##1 !o_frame_valid);
-  a_reg_cmd_with_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_reg_cmd.wr_valid || o_reg_cmd.rd_valid || o_gpulse_valid) |-> o_frame_valid);
-  a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_reg_cmd.wr_valid, o_reg_cmd.rd_valid, o_gpulse_valid}
-  ));
   a_lock_loss_when_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lock_loss |-> o_locked && o_frame_valid ##1 !o_locked);
+`endif
+
+  a_frame_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_frame_valid || frame_gap_r == 2'd3);
+  a_lock_loss_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_lock_loss || (o_locked && o_frame_valid));
+  a_lock_loss_then_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_loss_d_r || !o_locked);
+  a_frame_when_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_frame_valid || o_locked);
+  a_trigger_from_good_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_frame_valid && o_frame.trig_pattern != '0) || raw_trigger(acted_bits_r));
+  a_reg_cmd_with_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_reg_cmd.wr_valid || o_reg_cmd.rd_valid || o_gpulse_valid) || o_frame_valid);
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(o_reg_cmd.wr_valid) + 32'(o_reg_cmd.rd_valid) + 32'(o_gpulse_valid) <= 1);
+  a_lock_after_sync_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    locked_r || (sync_run_r[0] < RUN_W'(SYNC_FRAMES_TO_LOCK) && sync_run_r[1] <
+        RUN_W'(SYNC_FRAMES_TO_LOCK) && sync_run_r[2] < RUN_W'(SYNC_FRAMES_TO_LOCK)
+        && sync_run_r[3] < RUN_W'(SYNC_FRAMES_TO_LOCK)));
+  a_lock_needs_sync_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !lock_gain || (raw_sync && sync_seen_r[position_r] >= RUN_W'(SYNC_FRAMES_TO_LOCK - 1)));
+  a_loss_after_bad_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !locked_r || corrupt_run_r < RUN_W'(BAD_FRAMES_TO_UNLOCK));
+  a_loss_needs_bad_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !locked_d_r || locked_r || bad_run_r == RUN_W'(BAD_FRAMES_TO_UNLOCK)
+        || slip_run_r == RUN_W'(BAD_FRAMES_TO_UNLOCK));
   a_no_gain_and_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lock_gain && lock_loss));
   a_search_idle_when_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> sync_count_r == '0);
-  a_sync_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !locked_r |-> sync_count_r[position_r] < SYNC_COUNT_W'(SYNC_FRAMES_TO_LOCK));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !locked_r || sync_count_r == '0);
   a_write_closed_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !locked_r |-> !write_open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r || !write_open_r);
   a_error_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_pending_r <= 2'd1);
+
+`ifdef FORMAL
+  // Helper runs never run ahead of the decoder's own counts
+  for (genvar a = 0; a < NIBBLES_PER_FRAME; a++) begin : g_run_bound
+    a_sync_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      locked_r || sync_count_r[a] < SYNC_COUNT_W'(SYNC_FRAMES_TO_LOCK));
+    a_sync_run_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      locked_r || sync_run_r[a] <= sync_count_r[a]);
+    a_sync_seen_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      locked_r || sync_seen_r[a] >= sync_count_r[a]);
+  end
+  a_bad_run_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !locked_r || (corrupt_run_r <= RUN_W'(bad_count_r) && bad_run_r == RUN_W'(bad_count_r)
+        && slip_run_r == RUN_W'(slip_count_r)));
+
+  c_locked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_locked);
+  c_trigger :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_valid && o_frame.trig_pattern != '0);
+  c_lock_loss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_loss);
+  c_slip_loss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    lock_loss && slip_count_r == BAD_COUNT_W'(BAD_FRAMES_TO_UNLOCK - 1));
+`endif
 `endif
 
 endmodule

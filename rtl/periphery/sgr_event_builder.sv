@@ -316,8 +316,36 @@ module sgr_event_builder
 
   // Assertions
 `ifndef SYNTHESIS
+  // Progress allowance once every column has passed the slot: the two passed
+  // registers, the settle count, and one cycle for each record that can
+  // still sit in the column buffers, the group FIFOs and a column FIFO.
+  localparam int unsigned DRAIN_CYCLES = SETTLE_CYCLES + 4 + 2 * REGION_COLS
+      + 2 * ((REGION_COLS + 7) / 8) + COL_FIFO_DEPTH * REGION_COLS;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 2);
+
   slot_ptr_t release_ptr_r;
   logic [EVENT_COUNT_W-1:0] forwarded_r;
+  logic [RECORD_COUNT_W-1:0] header_count_r;
+  logic header_truncated_r;
+  logic in_event_r;
+  logic slot_open_r;
+  slot_t slot_open_id_r;
+  logic passed_all;
+  logic [DRAIN_W-1:0] drain_r;
+  logic event_held_r;
+  event_entry_t event_held_entry_r;
+  logic item_held_r;
+  enc_item_t item_held_r_data;
+
+  always_comb begin
+    passed_all = 1'b1;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      if (SLOT_PTR_W'(i_col_passed[x] - current_ptr_r) == '0
+          || SLOT_PTR_W'(i_col_passed[x] - current_ptr_r) > SLOT_PTR_W'(SLOTS)) begin
+        passed_all = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -335,6 +363,46 @@ module sgr_event_builder
     end
   end
 
+  // Items of one event at a time, the slot it holds and its progress
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_event_r <= 1'b0;
+      slot_open_r <= 1'b0;
+      slot_open_id_r <= '0;
+      header_count_r <= '0;
+      header_truncated_r <= 1'b0;
+      drain_r <= '0;
+      event_held_r <= 1'b0;
+      event_held_entry_r <= '0;
+      item_held_r <= 1'b0;
+      item_held_r_data <= '0;
+    end else begin
+      if (item_push) begin
+        in_event_r <= (item.kind != ENC_END);
+      end
+      if (take_event) begin
+        header_count_r <= header.record_count;
+        header_truncated_r <= header.flags.truncated;
+      end
+      if (count_pop) begin
+        slot_open_r <= 1'b1;
+        slot_open_id_r <= i_event.slot;
+      end else if (o_slot_release_valid || i_clear) begin
+        slot_open_r <= 1'b0;
+      end
+      if (state_r != ST_MERGE || i_clear) begin
+        drain_r <= '0;
+      end else if (passed_all && item_ready && drain_r != '1) begin
+        drain_r <= drain_r + 1'b1;
+      end
+      event_held_r <= i_event_valid && !o_event_ready && !i_clear;
+      event_held_entry_r <= i_event;
+      item_held_r <= o_item_valid && !i_item_ready;
+      item_held_r_data <= o_item;
+    end
+  end
+
+`ifndef FORMAL
   // The trigger control turns queued events into dropped ones when a clear starts
   a_event_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -347,36 +415,71 @@ module sgr_event_builder
     o_item_valid && !i_item_ready |=> o_item_valid && $stable(
       o_item
   ));
+`endif
+
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !event_held_r || i_clear || (i_event_valid && i_event == event_held_entry_r));
+  a_item_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !item_held_r || (o_item_valid && o_item == item_held_r_data));
   a_count_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid && !i_clear |-> count_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sum_valid && !i_clear) || count_ready);
   a_count_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_level <= ($clog2(
       SLOTS
   ) + 1)'(SLOTS));
   a_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_pop |-> i_event.slot == next_ptr_r[SLOT_W-1:0]);
+    !count_pop || i_event.slot == next_ptr_r[SLOT_W-1:0]);
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_slot_release_valid |-> o_slot_release == release_ptr_r[SLOT_W-1:0]);
+    !o_slot_release_valid || o_slot_release == release_ptr_r[SLOT_W-1:0]);
   a_release_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_slot_release_valid |-> release_ptr_r != next_ptr_r);
+    !o_slot_release_valid || release_ptr_r != next_ptr_r);
+  // Each slot taken is returned once, unless a clear ends its event
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_slot_release_valid || (slot_open_r && o_slot_release == slot_open_id_r));
+  a_release_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !count_pop || !slot_open_r || o_slot_release_valid);
   a_no_release_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_data |-> !i_clear);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_data || !i_clear);
   a_truncation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     forwarded_r <= EVENT_COUNT_W'(MAX_RECORDS));
   a_records_in_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_take |-> state_r == ST_MERGE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !merge_take || state_r == ST_MERGE);
   a_one_item :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_event, push_end, merge_take && forward}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(take_event) + 32'(push_end) + 32'(merge_take && forward) <= 1);
   a_item_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_push |-> item_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !item_push || item_ready);
   a_end_after_merge :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_data |-> !merge_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !close_data || !merge_valid);
+  // Header, records and end of one event before the next header
+  a_item_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !item_push || (in_event_r == (item.kind != ENC_HEADER)));
+  a_header_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !close_data || header_truncated_r || 32'(forwarded_r) == 32'(header_count_r));
+  a_event_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(drain_r) <= DRAIN_CYCLES);
+
+`ifdef FORMAL
+  c_data_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_data && forwarded_r >= 2);
+  c_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_release_valid);
+  c_clear_ends_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_clear);
+  c_header_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_plain);
+`endif
 `endif
 
 endmodule

@@ -676,8 +676,22 @@ module sgr_ttc
 
   // Assertions
 `ifndef SYNTHESIS
-  bx_t  last_trigger_bx_r;
+  localparam int unsigned SEQ_W = $clog2(EVENT_QUEUE_DEPTH) + 1;
+
+  bx_t last_trigger_bx_r;
   logic last_trigger_valid_r;
+  logic [SLOTS-1:0] slot_busy_r;
+  logic expire_send_r;
+  bx_t expire_next_r;
+  logic event_held_r;
+  event_entry_t event_held_entry_r;
+  logic [SEQ_W-1:0] push_seq_r;
+  logic [SEQ_W-1:0] pop_seq_r;
+  logic [SEQ_W-1:0] watch_seq;
+  logic watch_armed_r;
+  bx_t watch_count_r;
+  logic [TAG_W-1:0] watch_tag_r;
+  logic [EVENT_NUM_W-1:0] watch_num_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -689,55 +703,146 @@ module sgr_ttc
     end
   end
 
-  a_one_bus_item :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trigger_alloc && expire_send));
-  a_slots_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_in_use <= slot_ptr_t'(SLOTS));
+  // Slot owners, freed by a release or all at once when a clear ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_end) begin
+      slot_busy_r <= '0;
+    end else begin
+      if (release_take) begin
+        slot_busy_r[i_slot_release] <= 1'b0;
+      end
+      if (trigger_alloc) begin
+        slot_busy_r[alloc_ptr_r[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expire_send_r <= 1'b0;
+      expire_next_r <= '0;
+      event_held_r <= 1'b0;
+      event_held_entry_r <= '0;
+    end else begin
+      expire_send_r <= expire_send;
+      expire_next_r <= expire_ptr_r + 1'b1;
+      event_held_r <= o_event_valid && !i_event_ready && !clear_start && !clear_r;
+      event_held_entry_r <= o_event;
+    end
+  end
+
+  // Queue order, followed through one event at a time. The proof picks that
+  // event freely and simulation takes the next one pushed after each check.
+`ifdef FORMAL
+  // Left without reset or initial value, so the proof starts it anywhere
+  logic [SEQ_W-1:0] watch_any_r;
+
+  always_ff @(posedge i_clk) begin
+    watch_any_r <= watch_any_r;
+  end
+
+  assign watch_seq = watch_any_r;
+`else
+  logic [SEQ_W-1:0] watch_next_r;
+  assign watch_seq = watch_armed_r ? watch_next_r : push_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    watch_next_r <= watch_seq;
+  end
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_seq_r <= '0;
+      pop_seq_r <= '0;
+      watch_armed_r <= 1'b0;
+    end else begin
+      if (trigger_queued) begin
+        push_seq_r <= push_seq_r + 1'b1;
+        if (push_seq_r == watch_seq) begin
+          watch_armed_r <= 1'b1;
+          watch_count_r <= entry_new.count;
+          watch_tag_r <= entry_new.tag;
+          watch_num_r <= entry_new.event_num;
+        end
+      end
+      if (queue_pop) begin
+        pop_seq_r <= pop_seq_r + 1'b1;
+        if (pop_seq_r == watch_seq) begin
+          watch_armed_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
   a_release_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     release_take |-> (i_slot_release == release_ptr_r[SLOT_W-1:0]) && (slots_in_use != '0));
-  a_no_alloc_in_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |-> !trigger_alloc);
-  a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trigger_queued |-> !queue_full);
   a_expire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     expire_send |=> o_bcast.kind == BCAST_EXPIRE && expire_ptr_r == $past(
       expire_ptr_r
   ) + 1'b1);
-  a_expire_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    started_r |-> (expire_target_r - expire_ptr_r) < bx_t'(2 ** (STAMP_W - 1)) ||
-    is_older(
-      expire_target_r, expire_ptr_r
-  ));
-  a_triggers_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    have_trigger && last_trigger_valid_r |->
-    !is_older(
-      group_cur_r.bx + bx_t'(position), last_trigger_bx_r + 1'b1
-  ));
-  a_group_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    group_new_valid |-> !(group_left_valid && group_wait_valid));
-  a_drop_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_backlog_r <= DROP_BACKLOG_W'(2));
   a_event_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_start || clear_r)
     o_event_valid && !i_event_ready |=> o_event_valid && $stable(
       o_event
   ) || clear_r);
+`endif
+
+  a_one_bus_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trigger_alloc && expire_send));
+  a_slots_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_in_use <= slot_ptr_t'(SLOTS));
+  a_slot_free_at_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !trigger_alloc || !slot_busy_r[alloc_ptr_r[SLOT_W-1:0]]);
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !release_take || (slot_busy_r[i_slot_release] && i_slot_release == release_ptr_r[SLOT_W-1:0]));
+  a_no_alloc_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_r || !trigger_alloc);
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trigger_queued || !queue_full);
+  a_expire_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !expire_send_r || (o_bcast.kind == BCAST_EXPIRE && expire_ptr_r == expire_next_r));
+  a_expire_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !started_r || (expire_target_r - expire_ptr_r) < bx_t'(2 ** (STAMP_W - 1)) ||
+    is_older(
+      expire_target_r, expire_ptr_r
+  ));
+  a_triggers_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(have_trigger && last_trigger_valid_r) ||
+    !is_older(
+      group_cur_r.bx + bx_t'(position), last_trigger_bx_r + 1'b1
+  ));
+  a_events_in_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(queue_pop && watch_armed_r && pop_seq_r == watch_seq) || (o_event.count == watch_count_r
+        && o_event.tag == watch_tag_r && o_event.event_num == watch_num_r));
+  a_group_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !group_new_valid || !(group_left_valid && group_wait_valid));
+  a_drop_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_backlog_r <= DROP_BACKLOG_W'(2));
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !event_held_r || clear_r || (o_event_valid && o_event == event_held_entry_r));
   // V trails the count by at most the expiry window, so a long run never
   // makes every selected crossing look older than V
   a_oldest_recent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    started_r |-> (now - oldest_r + bx_t'(4)) <= bx_t'(MAX_LATENCY + D_EXP + 8));
+    !started_r || (now - oldest_r + bx_t'(4)) <= bx_t'(MAX_LATENCY + D_EXP + 8));
   a_accept_xor_reject :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_latency_wr_accept && o_latency_wr_reject));
   a_walk_extends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    frame_take |-> (frame_extends ? i_frame.bx + GROUP_SPAN : walk_next_r) ==
+    !frame_take || (frame_extends ? i_frame.bx + GROUP_SPAN : walk_next_r) ==
     later_of(
       walk_next_r, i_frame.bx + GROUP_SPAN
   ));
@@ -753,6 +858,38 @@ module sgr_ttc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       group_new.older[i] == (s2_clear_r || age_sum[BX_W-1]));
   end
+
+`ifdef FORMAL
+  logic [SLOTS-1:0] ring_busy;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      ring_busy[slot] = {1'b0, slot_t'(slot_t'(slot) - release_ptr_r[SLOT_W-1:0])} < slots_in_use;
+    end
+  end
+
+  // The owner set is the stretch of the ring between the two pointers
+  a_owners_on_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_busy_r == ring_busy);
+  a_watch_in_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(push_seq_r - pop_seq_r) == 32'(queue_count));
+
+  c_alloc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger_alloc);
+  c_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_take);
+  c_event_checked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_pop && watch_armed_r && pop_seq_r == watch_seq && o_event.has_slot);
+  c_two_events_queued :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) queue_count >= QUEUE_COUNT_W'(2));
+  c_oldest_wraps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    started_r && now < oldest_r && trigger_queued);
+  c_clear_drops :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pop_dropped);
+`endif
 `endif
 
 endmodule

@@ -77,11 +77,11 @@ module sgr_ttc_queue
   // Assertions
 `ifndef SYNTHESIS
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || !o_full);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (PTR_W + 1)'(DEPTH));
   a_lost_on_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark_lost |-> o_valid && !i_push);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_mark_lost || (o_valid && !i_push));
 `endif
 
 endmodule

@@ -1,0 +1,2 @@
+// Turns the assertion blocks of the files read after this one back on
+`undef SYNTHESIS

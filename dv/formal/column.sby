@@ -1,0 +1,28 @@
+# Column readout, REGION_ROWS=4 with stand-in regions
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 50
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --single-unit -D FORMAL --top sgr_formal_column sgr_pkg.sv sgr_fifo.sv sgr_column_delay.sv sgr_column_tally.sv sgr_formal_region.sv assertions_on.sv sgr_column_arbiter.sv sgr_column.sv sgr_formal_column.sv
+prep -top sgr_formal_column
+
+[files]
+rtl/pkg/sgr_pkg.sv
+rtl/common/sgr_fifo.sv
+rtl/matrix/sgr_column_delay.sv
+rtl/matrix/sgr_column_tally.sv
+dv/formal/sgr_formal_region.sv
+dv/formal/assertions_on.sv
+rtl/matrix/sgr_column_arbiter.sv
+rtl/matrix/sgr_column.sv
+dv/formal/sgr_formal_column.sv

@@ -1,0 +1,73 @@
+// Region stand-in for the column proof. It keeps the region's request and
+// record contract and leaves everything else free.
+module sgr_region
+  import sgr_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH = 12,
+    parameter int unsigned MAX_LATENCY  = 511
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  matrix_ctrl_t                       i_ctrl,
+    input  logic           [REGION_PIXELS-1:0] i_disc,
+    output logic           [REGION_PIXELS-1:0] o_inject,
+    input  slot_t                              i_read_slot,
+    output logic                               o_req,
+    input  logic                               i_grant,
+    output logic                               o_record_valid,
+    output region_record_t                     o_record,
+    output logic                               o_match,
+    output logic                               o_overflow,
+    output logic           [  HITOR_LINES-1:0] o_hitor,
+    input  logic                               i_cfg_din,
+    output logic                               o_cfg_dout
+);
+
+  // Left undriven, so the proof drives them freely in every cycle
+  logic raise;
+  logic [REGION_PIXELS-1:0] inject;
+  logic match;
+  logic overflow;
+  logic [HITOR_LINES-1:0] hitor;
+  logic cfg_dout;
+
+  logic req_r;
+  logic read_r;
+  logic record_valid_r;
+  slot_t read_slot_r;
+
+  // A request stays up until its grant. Once granted, the region has no
+  // other record of that slot, so it stays low until the read slot moves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= 1'b0;
+      read_r <= 1'b0;
+      record_valid_r <= 1'b0;
+      read_slot_r <= '0;
+    end else begin
+      read_slot_r <= i_read_slot;
+      record_valid_r <= i_grant;
+      if (i_ctrl.clear || i_grant || i_read_slot != read_slot_r) begin
+        req_r <= 1'b0;
+      end else if (!read_r && raise) begin
+        req_r <= 1'b1;
+      end
+      if (i_ctrl.clear || i_read_slot != read_slot_r) begin
+        read_r <= 1'b0;
+      end else if (i_grant) begin
+        read_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_req = req_r;
+  assign o_record_valid = record_valid_r;
+  // Payloads are zero, because the column properties are about control
+  assign o_record = '0;
+  assign o_inject = inject;
+  assign o_match = match;
+  assign o_overflow = overflow;
+  assign o_hitor = hitor;
+  assign o_cfg_dout = cfg_dout;
+
+endmodule

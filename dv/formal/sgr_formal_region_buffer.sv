@@ -1,0 +1,188 @@
+// Proof harness of the region buffer with the trigger control and column as
+// its environment
+module sgr_formal_region_buffer
+  import sgr_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH = 4,
+    parameter int unsigned MAX_LATENCY  = 63
+) (
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input logic                                         i_clear,
+    input logic                                         i_marker,
+    input logic                                         i_close,
+    input hitmap_t                                      i_hitmap,
+    input logic        [REGION_PIXELS-1:0][PHASE_W-1:0] i_phase,
+    input logic        [REGION_PIXELS-1:0][  TOT_W-1:0] i_tot,
+    input hitmap_t                                      i_tot_step,
+    input hitmap_t                                      i_continue,
+    input hitmap_t                                      i_done,
+    input bcast_kind_e                                  i_kind,
+    input stamp_t                                       i_trigger_stamp,
+    input logic                                         i_read_next,
+    input logic                                         i_grant
+);
+
+  localparam int unsigned SETTLE = 3;
+
+  // Free start values, held after the first cycle
+  stamp_t start_stamp;
+  logic [8:0] latency;
+
+  always_ff @(posedge i_clk) begin
+    start_stamp <= start_stamp;
+    latency <= latency;
+  end
+
+  logic init_r = 1'b1;
+  stamp_t crossing_r;
+  stamp_t expire_ptr_r;
+  slot_ptr_t slot_ptr_r;
+  slot_ptr_t read_ptr_r;
+  logic [1:0] quiet_r;
+  logic marker_r;
+  stamp_t expire_age;
+  stamp_t trigger_age;
+  bcast_t bcast;
+  logic req;
+
+  assign expire_age  = crossing_r - expire_ptr_r;
+  assign trigger_age = crossing_r - i_trigger_stamp;
+
+  always_comb begin
+    bcast = '0;
+    bcast.kind = i_kind;
+    if (i_kind == BCAST_TRIGGER) begin
+      bcast.stamp = i_trigger_stamp;
+      bcast.slot  = read_ptr_r[SLOT_W-1:0] + SLOT_W'(slot_ptr_r - read_ptr_r);
+    end else if (i_kind == BCAST_EXPIRE) begin
+      bcast.stamp = expire_ptr_r;
+    end
+  end
+
+  // Environment state: crossing, expiry pointer, trigger slots and read slot
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (!i_rst_n) begin
+      crossing_r <= start_stamp;
+      expire_ptr_r <= start_stamp;
+      slot_ptr_r <= '0;
+      read_ptr_r <= '0;
+      quiet_r <= '0;
+      marker_r <= 1'b0;
+    end else begin
+      marker_r <= i_marker;
+      if (i_marker) begin
+        crossing_r <= crossing_r + 1'b1;
+      end
+      if (i_kind == BCAST_EXPIRE && !i_clear) begin
+        expire_ptr_r <= expire_ptr_r + 1'b1;
+      end
+      if (i_clear) begin
+        slot_ptr_r <= '0;
+        read_ptr_r <= '0;
+      end else begin
+        if (i_kind == BCAST_TRIGGER) begin
+          slot_ptr_r <= slot_ptr_r + 1'b1;
+        end
+        if (i_read_next) begin
+          read_ptr_r <= read_ptr_r + 1'b1;
+        end
+      end
+      if (i_clear || i_read_next || i_grant || i_kind == BCAST_TRIGGER) begin
+        quiet_r <= '0;
+      end else if (quiet_r != 2'(SETTLE)) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+    end
+  end
+
+  // Reset in the first cycle
+  m_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // A crossing marker closes at most one record, the crossing that ends, and
+  // markers are never in consecutive cycles
+  m_close_at_marker :
+  assume property (@(posedge i_clk) !i_close || i_marker);
+  m_marker_spacing :
+  assume property (@(posedge i_clk) !(marker_r && i_marker));
+
+  // The latency is one of the specification's values
+  m_latency :
+  assume property (@(posedge i_clk) latency >= 9'(MIN_LATENCY) && latency <= 9'(MAX_LATENCY));
+
+  // Only the three item kinds, and none while the logic is in reset
+  m_kind :
+  assume property (@(posedge i_clk) i_kind != bcast_kind_e'(2'd3));
+
+  // The trigger control expires a crossing L + D_EXP crossings after it and
+  // never falls further behind
+  m_expire_late :
+  assume property (@(posedge i_clk)
+    i_kind != BCAST_EXPIRE || 32'(expire_age) >= 32'(latency) + D_EXP);
+  m_expire_keeps_up :
+  assume property (@(posedge i_clk) !i_marker || 32'(expire_age) <= 32'(latency) + D_EXP);
+
+  // A trigger selects a closed crossing that has not expired, and takes the
+  // next slot while fewer than SLOTS are in use
+  m_trigger_window :
+  assume property (@(posedge i_clk)
+    i_kind != BCAST_TRIGGER || (trigger_age != '0 && trigger_age < expire_age));
+  m_trigger_slots :
+  assume property (@(posedge i_clk)
+    i_kind != BCAST_TRIGGER || slot_ptr_r - read_ptr_r < slot_ptr_t'(SLOTS));
+
+  // The column grants only on a request, and moves its read slot on when the
+  // request has settled low behind a trigger of that slot
+  m_grant_on_request :
+  assume property (@(posedge i_clk) !i_grant || req);
+  m_read_next :
+  assume property (@(posedge i_clk)
+    !i_read_next || (read_ptr_r != slot_ptr_r && quiet_r == 2'(SETTLE) && !req));
+
+  // Induction helpers: the expiry pointer trails by at most one crossing more
+  // than it must, and every unmatched entry holds a crossing between the
+  // expiry pointer and the open crossing.
+  localparam int unsigned ENTRY_STAMP_W = $clog2(MAX_LATENCY + 1) + 1;
+
+  a_expire_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(expire_age) <= 32'(latency) + D_EXP + 1);
+
+  for (genvar e = 0; e < BUFFER_DEPTH; e++) begin : g_entry_window
+    logic [ENTRY_STAMP_W-1:0] entry_age;
+    assign entry_age = ENTRY_STAMP_W'(crossing_r) - u_buffer.stamp_view[e];
+
+    a_entry_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_buffer.free_r[e] || u_buffer.matched_r[e]
+          || (entry_age != '0 && 32'(entry_age) <= 32'(expire_age)));
+  end
+
+  sgr_region_buffer #(
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .MAX_LATENCY (MAX_LATENCY)
+  ) u_buffer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_clear),
+      .i_close       (i_close),
+      .i_close_stamp (crossing_r),
+      .i_hitmap      (i_hitmap),
+      .i_phase       (i_phase),
+      .i_tot         (i_tot),
+      .i_tot_step    (i_tot_step),
+      .i_continue    (i_continue),
+      .i_done        (i_done),
+      .i_bcast       (bcast),
+      .i_read_slot   (read_ptr_r[SLOT_W-1:0]),
+      .o_req         (req),
+      .i_grant       (i_grant),
+      .o_record_valid(),
+      .o_record      (),
+      .o_match       (),
+      .o_overflow    ()
+  );
+
+endmodule
