@@ -188,6 +188,7 @@ module sgr_formal_builder
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_clear             (i_clear),
+      .i_hold              (i_hold),
       .i_event_valid       (event_valid_r),
       .i_event             (event_r),
       .o_event_ready       (event_ready),
