@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols clean
+.PHONY: all lint test elab coverage mutants symbols clean
 
 all: lint elab test
 
@@ -52,8 +52,13 @@ elab:
 	    check -assert" < /dev/null; \
 	done
 
+# Every test build is instrumented, and each run writes its own coverage file
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+
+# Merges what the last make test wrote; fails on missing data, a figure below target or a cover point not hit
+coverage:
+	python3 scripts/coverage.py
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

@@ -17,6 +17,8 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1", "--build-jobs", "2",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
 
 
 def read_runs(path):
@@ -119,12 +121,29 @@ def known_failures():
     return known
 
 
+def coverage_waived():
+    """Runs that dv/coverage/uninstrumented leaves without coverage instrumentation."""
+    path = os.path.join(ROOT, "dv", "coverage", "uninstrumented")
+    waived = set()
+    if os.path.isfile(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    waived.add(line.split()[0])
+    os.makedirs(COVERAGE_DATA, exist_ok=True)
+    return waived
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("filter", nargs="?", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
+    uninstrumented = coverage_waived() if args.coverage else set()
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
@@ -132,6 +151,12 @@ def main():
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
+            if args.coverage and full not in uninstrumented:
+                data = os.path.join(COVERAGE_DATA, f"{full}.dat")
+                if os.path.exists(data):
+                    os.remove(data)
+                overrides = overrides + COVERAGE_FLAGS
+                plusargs = plusargs + [f"+verilator+coverage+file+{data}"]
             jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
     if not jobs:
         print("no test matched")
