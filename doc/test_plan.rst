@@ -138,15 +138,18 @@ Scoreboard checks
 
 Events are compared one to one in trigger order, header-only events
 included, so an extra, missing or reordered event fails. For every event the
-reported count, tag, event number and the internal, lost and truncated flags
-must be exact, and the dropped flag must be set wherever the model requires
+reported count, tag, event number and the internal and lost flags must be
+exact, and the dropped flag must be set wherever the model requires
 it. A data event must carry every certain record of its crossing exactly
 once, with the hitmap, phases and ToT that were driven, and no record that
 was not driven in that crossing. Records are matched by region, because their
 order in an event is free. When a record that the model says may be lost is
 missing, the overflow flag must be set, and when nothing can be missing it
 must be clear. The header's record count must equal the records received
-unless the event may be cut by a clear.
+unless the event may be cut by a clear. A truncated event must count exactly
+1,024 records and carry 1,024 distinct records of its crossing, any of them,
+and the truncated flag is required when more than 1,024 records must be
+stored.
 
 Register replies are compared in read order, by address and value (exact, or
 within the model's range for counters), except that PIXCFG_DATA replies are

@@ -1436,7 +1436,9 @@ package sgr_model_pkg;
         if (!events[k].may_data && !events[k].may_dropped && sure) counter_lo[CNT_INCOMPLETE]++;
         if (events[k].may_incomplete) counter_hi[CNT_INCOMPLETE]++;
         if (events[k].records.size() > MAX_RECORDS) begin
-          if (sure) counter_lo[CNT_TRUNCATED]++;
+          int unsigned certain = 0;
+          foreach (events[k].records[n]) if (events[k].records[n].status == REC_MUST) certain++;
+          if (sure && certain > MAX_RECORDS) counter_lo[CNT_TRUNCATED]++;
           counter_hi[CNT_TRUNCATED]++;
         end
       end

@@ -80,6 +80,9 @@ package sgr_scoreboard_pkg;
       int unsigned missing_free = 0;
       bit must_overflow;
       bit may_overflow;
+      int unsigned certain_records = 0;
+      bit may_truncate = exp.records.size() > MAX_RECORDS;
+      bit must_truncate;
 
       if (got.count != exp.count || got.tag != exp.tag || got.event_num != exp.event_num)
         fail(at, $sformatf("%s header expected %s, seen %s", what, header_text(exp.count, exp.tag, exp.event_num),
@@ -91,9 +94,13 @@ package sgr_scoreboard_pkg;
         fail(at, $sformatf("%s expected a dropped event (every slot taken), seen %s", what, flags_text(got)));
       if (got.lost) lost_seen++;
       if (got.truncated) truncated_seen++;
-      if (got.truncated != (exp.records.size() > MAX_RECORDS))
-        fail(at, $sformatf("%s truncated flag, expected %0d, seen %s", what, exp.records.size() > MAX_RECORDS,
-                           flags_text(got)));
+      foreach (exp.records[e]) if (exp.records[e].status == REC_MUST) certain_records++;
+      must_truncate = certain_records > MAX_RECORDS;
+      if ((must_truncate && !got.truncated) || (!may_truncate && got.truncated))
+        fail(at, $sformatf("%s truncated flag, expected %0d, seen %s", what, must_truncate, flags_text(got)));
+      if (got.truncated && got.record_count != MAX_RECORDS)
+        fail(at, $sformatf("%s truncated event counts %0d records, expected %0d", what, got.record_count,
+                           MAX_RECORDS));
 
       // header-only outcomes
       header_only = got.dropped || got.incomplete;
@@ -153,19 +160,19 @@ package sgr_scoreboard_pkg;
         if (seen[e]) continue;
         case (exp.records[e].status)
           REC_MUST: begin
-            if (!(exp.may_cut || may_be_partial))
+            if (!(exp.may_cut || may_be_partial || got.truncated))
               fail(at, $sformatf("%s missing record %s", what, record_text(exp.records[e].rec)));
           end
-          REC_OVERFLOW: missing_overflow++;
+          REC_OVERFLOW: if (!got.truncated) missing_overflow++;
           default: missing_free++;
         endcase
       end
       if (!cut && got.record_count != got.records.size())
         fail(at, $sformatf("%s record count expected %0d, seen %0d", what, got.records.size(), got.record_count));
 
-      // overflow flag, exact unless a clear or a cut leaves it open
+      // overflow flag, exact unless a clear, a cut or a truncation leaves it open
       must_overflow = exp.certain_lost > 0 || missing_overflow > 0;
-      may_overflow = must_overflow;
+      may_overflow = must_overflow || (got.truncated && exp.possible_lost > 0);
       if (exp.clear_window || exp.may_cut || may_be_partial) begin
         must_overflow = exp.certain_lost > 0 && !exp.clear_window;
         may_overflow = 1;
