@@ -598,7 +598,7 @@ package sgr_model_pkg;
       header_horizon = now;
       run_nibbles(limit);
       build_records(limit - HIT_LAG);
-      flush_internal(limit - 2, cycle_of(limit));
+      flush_internal(limit - 3, cycle_of(limit));
       trim_inputs();
     endfunction
 
