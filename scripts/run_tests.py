@@ -15,7 +15,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Werror-USERERROR", "-Werror-USERFATAL",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--build-jobs", "2",
+    "-CFLAGS", "-O1",
 ]
 
 
@@ -73,13 +73,20 @@ def prepare(suite):
     return result.returncode == 0, log
 
 
-def build(suite, top, filelist, overrides):
+def build(suite, top, filelist, overrides, build_jobs):
     key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", mdir,
-                                             "-f", filelist] + overrides
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["--build-jobs", str(build_jobs), "--top-module", top,
+                                             "-Mdir", mdir, "-f", filelist] + overrides
     start = time.time()
     os.makedirs(mdir, exist_ok=True)
+    # A hierarchical build remakes its top makefile whenever a source is newer,
+    # and Verilator leaves an unchanged makefile with its old time, so a stale
+    # one makes the build call itself without end. It is removed first.
+    stale = os.path.join(mdir, f"V{top}.mk")
+    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides) \
+            and os.path.exists(stale):
+        os.remove(stale)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
     log = os.path.join(BUILD, f"{suite}_{key}.build.log")
     with open(log, "w", encoding="utf-8") as handle:
@@ -130,6 +137,7 @@ def main():
     parser.add_argument("filter", nargs="?", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-jobs", type=int, default=2)
     args = parser.parse_args()
 
     jobs = []
@@ -159,7 +167,7 @@ def main():
         for key in keys:
             ready, log = prepared[key[0]]
             if ready:
-                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]))
+                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
             else:
                 builds[key] = (False, "", log, 0.0)
         for key, future in futures.items():

@@ -116,7 +116,7 @@ module tb_top
   // Run control
   string test_name;
   int unsigned seed = 1;
-  longint unsigned max_cycles = 600000;
+  longint unsigned max_cycles = 2000000;
   string setup;
 
   initial begin
@@ -135,6 +135,33 @@ module tb_top
     $finish;
   end
 
+  // Injection pulses seen at the port
+  typedef struct {
+    longint unsigned cycle;
+    longint crossing;
+    int unsigned phase;
+    logic [PIXELS-1:0] pixels;
+  } inject_seen_t;
+
+  inject_seen_t inject_log[$];
+  int unsigned reset_cycles = 0;
+
+  // A reset acts two cycles after it is sampled, so o_inject is checked from the fourth cycle of reset
+  always @(posedge clk) begin
+    #1;
+    reset_cycles = (rst_n === 1'b1) ? 0 : reset_cycles + 1;
+    if (reset_cycles > 3 && inject !== '0)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: o_inject expected low in reset, seen %h", setup, seed, cycle, inject);
+    if (rst_n === 1'b1 && inject !== '0) begin
+      inject_seen_t seen;
+      seen.cycle = cycle;
+      seen.crossing = crossing;
+      seen.phase = phase;
+      seen.pixels = inject;
+      inject_log.push_back(seen);
+    end
+  end
+
   // The design's assertions see random state until the first reset has
   // passed the reset synchronizer, so they are held off for four cycles.
   initial begin
@@ -151,5 +178,6 @@ module tb_top
 
 `include "sgr_tests.svh"
 `include "sgr_rate_tests.svh"
+`include "sgr_calib_tests.svh"
 
 endmodule

@@ -1,65 +1,30 @@
-// Calibration, pixel configuration, upset and monitoring tests, included in tb_calib
+// Calibration, pixel configuration, upset and monitoring tests, included in tb_top after sgr_tests.svh
 
-// Epoch bookkeeping since the last chip reset
-longint unsigned crossing0_cycle = 0;
-int unsigned first_event = 0;
-int unsigned first_service = 0;
-int unsigned first_frame = 0;
-int unsigned first_hit = 0;
-int unsigned first_inject = 0;
 int unsigned reply_cursor = 0;
-int unsigned latency = 400;
+int unsigned active_latency = 400;
 bit [15:0] ctrl_value = '0;
+int unsigned masked_pulses = 0;
+int unsigned chain_words_read = 0;
+int unsigned chain_words_nonzero = 0;
 
 sgr_pixcfg_model pixcfg = new(REGION_COLS, REGION_ROWS);
-sgr_calib_events expect_events = new(REGION_COLS, REGION_ROWS);
 
 task automatic fail(string message);
   $fatal(1, "FAIL [%s seed %0d] cycle %0d: %s", setup, seed, cycle, message);
 endtask
 
-task automatic tick(int unsigned cycles = 1);
-  repeat (cycles) @(posedge clk);
-  #2;
-endtask
-
-task automatic wait_crossing(longint target);
-  while (crossing < target) tick();
-endtask
-
 function automatic longint unsigned cycle_of(longint c, int unsigned p);
-  return crossing0_cycle + 64'(9 * c) + 64'(p);
+  return epoch_crossing0_cycle + 64'(9 * c) + 64'(p);
 endfunction
 
-// Reset and link
-task automatic chip_reset();
-  @(posedge clk);
-  #1;
-  rst_n = 1'b0;
-  tick(8);
-  @(posedge clk);
-  #1;
-  rst_n = 1'b1;
-  first_event = u_rx.events.size();
-  first_service = u_rx.services.size();
-  first_frame = u_cmd.log.size();
-  first_hit = u_fe.hits.size();
-  first_inject = inject_log.size();
-  reply_cursor = first_service;
+// Chip reset with the calibration state of the testbench
+task automatic calib_reset();
+  chip_reset();
+  reply_cursor = epoch_first_service;
   pixcfg = new(REGION_COLS, REGION_ROWS);
-  expect_events.reset();
   u_fe.clear_masks();
-  latency = (MAX_LATENCY < 400) ? MAX_LATENCY : 400;
+  active_latency = (MAX_LATENCY < 400) ? MAX_LATENCY : 400;
   ctrl_value = 16'(N_LANES - 1);
-  while (crossing < 0) tick();
-  crossing0_cycle = cycle - phase;
-  u_rx.region_cols = REGION_COLS;
-  u_rx.region_rows = REGION_ROWS;
-endtask
-
-task automatic lock_link();
-  u_cmd.wait_locked_estimate();
-  tick(40);
 endtask
 
 // Waits for the queued command frames only, so that trigger requests of running traffic do not hold it up
@@ -71,10 +36,6 @@ task automatic settle(int unsigned cycles = 100);
 endtask
 
 // Registers
-task automatic write_reg(bit [4:0] addr, bit [15:0] data);
-  u_cmd.send_write(addr, data);
-endtask
-
 task automatic read_wait(bit [4:0] addr, output bit [15:0] value, input int unsigned timeout = 40000);
   longint unsigned start = cycle;
   u_cmd.send_read(addr);
@@ -101,10 +62,10 @@ task automatic read_expect(bit [4:0] addr, bit [15:0] want, string what = "");
     fail($sformatf("register 0x%02h%s expected 0x%04h, seen 0x%04h", addr, what, want, value));
 endtask
 
-task automatic set_latency(int unsigned value);
+task automatic program_latency(int unsigned value);
   write_reg(5'h01, 16'(value));
   settle();
-  latency = value;
+  active_latency = value;
   read_expect(5'h01, 16'(value));
 endtask
 
@@ -112,15 +73,6 @@ task automatic set_ctrl(bit autotrig, bit selftrig);
   ctrl_value = 16'(N_LANES - 1) | (16'(autotrig) << 3) | (16'(selftrig) << 4);
   write_reg(5'h02, ctrl_value);
   settle(50);
-endtask
-
-// Tag of the frame that will carry crossing t, so that triggers sharing a frame agree
-function automatic bit [3:0] tag_for(longint t);
-  return 4'((u_cmd.frame_crossing_of(t) / 4) % 16);
-endfunction
-
-task automatic trigger(longint t);
-  u_cmd.trigger_at(longint'(t), tag_for(t));
 endtask
 
 // Pixel configuration. An access keeps STATUS bit 3 set for up to 512 cycles,
@@ -195,19 +147,6 @@ function automatic void random_config(output region_config_t layout[], input int
   end
 endfunction
 
-// Random stimulus
-function automatic int unsigned random_length();
-  case ($urandom_range(9))
-    0: return $urandom_range(1, 8);
-    1: return $urandom_range(120, 150);
-    default: return $urandom_range(9, 100);
-  endcase
-endfunction
-
-int unsigned masked_pulses = 0;
-int unsigned chain_words_read = 0;
-int unsigned chain_words_nonzero = 0;
-
 // One to three pixels of a region in one crossing
 task automatic random_region_hits(int unsigned col, int unsigned row, longint at);
   int unsigned count = $urandom_range(1, 3);
@@ -219,7 +158,7 @@ task automatic random_region_hits(int unsigned col, int unsigned row, longint at
 endtask
 
 // Hits in every crossing of [first, last), triggers on some crossings with hits and on a few without
-task automatic random_traffic(longint first, longint last, int unsigned region_permille,
+task automatic calib_traffic(longint first, longint last, int unsigned region_permille,
                               int unsigned trigger_percent);
   for (longint c = first; c < last; c++) begin
     bit busy = 1'b0;
@@ -232,60 +171,7 @@ task automatic random_traffic(longint first, longint last, int unsigned region_p
         end
       end
     end
-    if ((busy && $urandom_range(99) < trigger_percent) || $urandom_range(999) < 5) trigger(c + latency);
-  end
-endtask
-
-// Expected events against the received ones
-task automatic expected_events(output tb_event_t want[$]);
-  tb_frame_t frames[$];
-  tb_hit_t hits[$];
-  for (int n = first_frame; n < u_cmd.log.size(); n++) frames.push_back(u_cmd.log[n]);
-  for (int n = first_hit; n < u_fe.hits.size(); n++) hits.push_back(u_fe.hits[n]);
-  expect_events.add_frames(frames);
-  expect_events.expected(hits, latency, want);
-endtask
-
-task automatic drain(int unsigned timeout = 400000);
-  tb_event_t want[$];
-  longint unsigned start = cycle;
-  u_cmd.wait_idle();
-  while (!u_fe.idle()) tick(9);
-  forever begin
-    expected_events(want);
-    if (u_rx.events.size() - first_event >= want.size()) break;
-    if (cycle - start > timeout)
-      fail($sformatf("expected %0d events, received %0d", want.size(), u_rx.events.size() - first_event));
-    tick(500);
-  end
-  tick(3000);
-  u_rx.flush_open_event();
-endtask
-
-task automatic check_events();
-  tb_event_t want[$];
-  int unsigned received;
-  expected_events(want);
-  received = u_rx.events.size() - first_event;
-  foreach (want[n]) begin
-    string problem;
-    if (n >= int'(received))
-      fail($sformatf("event %0d (trigger at crossing %0d) expected %s, not received", n,
-                     want[n].count + latency, describe_header(want[n])));
-    problem = compare_event(want[n], u_rx.events[first_event+n]);
-    if (problem != "")
-      fail($sformatf("event %0d (trigger at crossing %0d, header received in cycle %0d): %s", n,
-                     want[n].count + latency, u_rx.events[first_event+n].header_cycle, problem));
-  end
-  if (received != want.size())
-    fail($sformatf("expected %0d events, received %0d, the first extra is %s", want.size(), received,
-                   describe_header(u_rx.events[first_event+want.size()])));
-  if (u_rx.errors != 0)
-    fail($sformatf("lane receiver reported %0d errors, last: %s", u_rx.errors, u_rx.last_error));
-  begin
-    int unsigned records = 0;
-    foreach (want[n]) records += want[n].record_count;
-    $display("checked %0d events with %0d records", want.size(), records);
+    if ((busy && $urandom_range(99) < trigger_percent) || $urandom_range(999) < 5) trigger(c + active_latency);
   end
 endtask
 
@@ -304,9 +190,9 @@ task automatic test_pixcfg();
   int unsigned other;
   longint start;
 
-  chip_reset();
+  calib_reset();
   lock_link();
-  set_latency(64);
+  program_latency(64);
   turn = pixcfg.words_per_turn();
   home = $urandom_range(REGION_COLS - 1);
   other = (home + 1 + $urandom_range(REGION_COLS - 2)) % REGION_COLS;
@@ -332,13 +218,13 @@ task automatic test_pixcfg();
 
   // masked pixels make no hits
   start = crossing + 10;
-  random_traffic(start, start + 600, 30, 70);
-  wait_crossing(start + 600 + latency + 20);
+  calib_traffic(start, start + 600, 30, 70);
+  wait_crossing(start + 600 + active_latency + 20);
 
   // captures, reads and writes of the chains while hits come in
   start = crossing + 10;
   fork
-    random_traffic(start, start + 2400, 30, 70);
+    calib_traffic(start, start + 2400, 30, 70);
     begin
       bit [15:0] junk[$];
       pixcfg_capture();
@@ -348,18 +234,18 @@ task automatic test_pixcfg();
       chain_read_check(other, 3);
     end
   join
-  wait_crossing(start + 2400 + latency + 20);
+  wait_crossing(start + 2400 + active_latency + 20);
 
   // the chains now hold other bits, which a load makes active
   while (!u_fe.idle()) tick(9);
   tick(200);
   pixcfg_load();
   start = crossing + 10;
-  random_traffic(start, start + 400, 30, 70);
-  wait_crossing(start + 400 + latency + 20);
+  calib_traffic(start, start + 400, 30, 70);
+  wait_crossing(start + 400 + active_latency + 20);
 
   drain();
-  check_events();
+  check_epoch();
   expect_no_errors();
   read_expect(5'h08, 16'h0001, " (STATUS)");
   $display("%0d chain words read, %0d of them non-zero, %0d pulses on masked pixels", chain_words_read,
@@ -411,7 +297,7 @@ task automatic injections(output injection_t fired[$]);
   int unsigned next = 0;
   longint unsigned last_fire = 0;
   fired.delete();
-  for (int n = first_frame; n < u_cmd.log.size(); n++) begin
+  for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) begin
     injection_t shot;
     if (u_cmd.log[n].kind != FR_INJECT) continue;
     if (next >= inject_requests.size()) fail("more injection frames than requests");
@@ -439,13 +325,13 @@ endfunction
 
 task automatic check_inject_port(injection_t fired[$]);
   logic [PIXELS-1:0] want = enabled_pixels();
-  int unsigned seen = inject_log.size() - first_inject;
+  int unsigned seen = inject_log.size() - epoch_first_inject;
   foreach (fired[n]) begin
     inject_seen_t got;
     if (n >= int'(seen))
       fail($sformatf("injection %0d expected on o_inject in crossing %0d phase %0d (cycle %0d), not seen", n,
                      fired[n].fire_crossing, fired[n].phase, fired[n].fire_cycle));
-    got = inject_log[first_inject+n];
+    got = inject_log[epoch_first_inject+n];
     if (got.cycle != fired[n].fire_cycle || got.crossing != fired[n].fire_crossing || got.phase != fired[n].phase)
       fail($sformatf("injection %0d expected in crossing %0d phase %0d (cycle %0d), seen in crossing %0d phase %0d (cycle %0d)",
                      n, fired[n].fire_crossing, fired[n].phase, fired[n].fire_cycle, got.crossing, got.phase,
@@ -455,7 +341,7 @@ task automatic check_inject_port(injection_t fired[$]);
   end
   if (seen != fired.size())
     fail($sformatf("expected %0d cycles with o_inject high, seen %0d, the first extra in cycle %0d", fired.size(),
-                   seen, inject_log[first_inject+fired.size()].cycle));
+                   seen, inject_log[epoch_first_inject+fired.size()].cycle));
 endtask
 
 // Every injected pixel in the event of its auto-trigger, with the programmed crossing and phase
@@ -463,7 +349,7 @@ task automatic check_injected_events(injection_t fired[$]);
   foreach (fired[n]) begin
     bit found = 1'b0;
     if (!fired[n].autotrig) continue;
-    for (int e = first_event; e < u_rx.events.size(); e++) begin
+    for (int e = epoch_first_event; e < u_rx.events.size(); e++) begin
       tb_event_t got = u_rx.events[e];
       if (got.count != 32'(fired[n].fire_crossing)) continue;
       found = 1'b1;
@@ -512,9 +398,9 @@ task automatic test_inject_sweep();
   void'($value$plusargs("latency=%d", sweep_latency));
   setup = $sformatf("%s latency %0d", setup, sweep_latency);
 
-  chip_reset();
+  calib_reset();
   lock_link();
-  set_latency(sweep_latency);
+  program_latency(sweep_latency);
   inject_requests.delete();
   inj_conf_value = 16'h0010;
 
@@ -560,7 +446,7 @@ task automatic test_inject_sweep();
   send_injection(50);
   settle(20);
   injections(fired);
-  trigger(fired[fired.size()-1].fire_crossing + latency);
+  trigger(fired[fired.size()-1].fire_crossing + active_latency);
   wait_fired();
 
   // an external trigger on the auto-trigger's crossing makes one event
@@ -569,15 +455,14 @@ task automatic test_inject_sweep();
   send_injection(40);
   settle(20);
   injections(fired);
-  trigger(fired[fired.size()-1].fire_crossing + latency);
+  trigger(fired[fired.size()-1].fire_crossing + active_latency);
   wait_fired();
 
   injections(fired);
-  foreach (fired[n]) if (fired[n].autotrig) expect_events.add_trigger(fired[n].fire_crossing + latency, 1'b0, '0);
-  wait_crossing(fired[fired.size()-1].fire_crossing + latency + 10);
+  wait_crossing(fired[fired.size()-1].fire_crossing + active_latency + 10);
   drain();
   check_inject_port(fired);
-  check_events();
+  check_epoch();
   check_injected_events(fired);
   if (fired.size() != inject_requests.size() - 1)
     fail($sformatf("expected %0d of %0d injection frames to fire", inject_requests.size() - 1,
@@ -600,7 +485,7 @@ selftrig_window_t windows[$];
 // Hit-OR index of every crossing with unmasked hits
 task automatic hitor_of(output bit [3:0] lines[longint]);
   lines.delete();
-  for (int n = first_hit; n < u_fe.hits.size(); n++) begin
+  for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) begin
     tb_hit_t hit = u_fe.hits[n];
     longint c = longint'(hit.crossing);
     if (!lines.exists(c)) lines[c] = '0;
@@ -635,8 +520,8 @@ task automatic selftrig_traffic(longint first, longint last, bit [15:0] table_bi
     end
 
     // an external trigger on a self-triggered crossing, or on a crossing of its own
-    if (enable && h != 0 && table_bits[h] && $urandom_range(99) < 25) trigger(c + latency);
-    else if ($urandom_range(99) < 10) trigger(c + latency);
+    if (enable && h != 0 && table_bits[h] && $urandom_range(99) < 25) trigger(c + active_latency);
+    else if ($urandom_range(99) < 10) trigger(c + active_latency);
   end
 endtask
 
@@ -649,9 +534,9 @@ task automatic test_selftrig();
   int unsigned selftrig_latency = 64;
   void'($value$plusargs("latency=%d", selftrig_latency));
 
-  chip_reset();
+  calib_reset();
   lock_link();
-  set_latency(selftrig_latency);
+  program_latency(selftrig_latency);
   windows.delete();
 
   // every group in use, a few masked pixels
@@ -682,18 +567,17 @@ task automatic test_selftrig();
   set_ctrl(1'b0, 1'b0);
   start = crossing + 10;
   selftrig_traffic(start, start + 300, table_bits, 1'b0);
-  wait_crossing(start + 300 + latency + 20);
+  wait_crossing(start + 300 + active_latency + 20);
 
   while (!u_fe.idle()) tick(9);
   hitor_of(lines);
   foreach (lines[c]) begin
     if (selftrig_fires(lines[c], c)) begin
-      expect_events.add_trigger(c + latency, 1'b0, '0);
       internal++;
     end
   end
   drain();
-  check_events();
+  check_epoch();
   $display("%0d self-triggers", internal);
   expect_no_errors();
 endtask
@@ -747,9 +631,9 @@ task automatic test_upsets();
   int unsigned flips = 0;
   longint start;
 
-  chip_reset();
+  calib_reset();
   lock_link();
-  set_latency(80);
+  program_latency(80);
   values = '{16'd80, 16'(N_LANES - 1), 16'd48, 16'h500C, 16'($urandom), 16'h0082};
   for (int r = 1; r < REGISTERS; r++) write_reg(addresses[r], values[r]);
   settle();
@@ -760,18 +644,19 @@ task automatic test_upsets();
   order.shuffle();
   start = crossing + 10;
   fork
-    random_traffic(start, start + 1600, 25, 70);
+    calib_traffic(start, start + 1600, 25, 70);
     begin
       foreach (order[n]) begin
         int unsigned flipped;
         wait_crossing(start + 40 + 80 * n + $urandom_range(30));
         flip_copy(order[n] / 3, order[n] % 3, $urandom, flipped);
+        upset_cycles.push_back(cycle);
         $display("cycle %0d: flipped bit %0d of %s copy %0d", cycle, flipped, names[order[n]/3], order[n] % 3);
         flips++;
       end
     end
   join
-  wait_crossing(start + 1600 + latency + 20);
+  wait_crossing(start + 1600 + active_latency + 20);
 
   for (int r = 0; r < REGISTERS; r++) read_expect(addresses[r], values[r], {" (", names[r], ") after upsets"});
   read_expect(5'h18, 16'(flips), " (CNT_TMR_CORRECTIONS)");
@@ -780,6 +665,7 @@ task automatic test_upsets();
   for (int n = 0; n < 3; n++) begin
     int unsigned flipped;
     flip_copy(4, n, $urandom, flipped);
+    upset_cycles.push_back(cycle);
     flips++;
     tick(50);
   end
@@ -788,7 +674,7 @@ task automatic test_upsets();
   read_expect(5'h18, 16'(flips), " (CNT_TMR_CORRECTIONS)");
 
   drain();
-  check_events();
+  check_epoch();
   expect_no_errors();
 
   // global pulse bit 0 clears the counters
@@ -818,7 +704,7 @@ task automatic check_service_slots(ratio_window_t ratios[$], int unsigned expect
   longint unsigned previous_number = 0;
   bit have_previous = 1'b0;
   bit [15:0] triggers_seen = '0;
-  for (int n = first_service; n < u_rx.services.size(); n++) begin
+  for (int n = epoch_first_service; n < u_rx.services.size(); n++) begin
     tb_service_t service = u_rx.services[n];
     longint unsigned number = u_rx.service_numbers[n];
     int unsigned window = 0;
@@ -868,18 +754,19 @@ task automatic test_monitoring();
   int unsigned kept = 0;
   int unsigned cursor = 0;
   bit [15:0] drops;
+  int unsigned reply_start;
   longint s0;
 
-  chip_reset();
+  calib_reset();
   lock_link();
-  set_latency(64);
+  program_latency(64);
 
   // service frames at the reset ratio of 64 with light traffic, then other ratios
   window.change_cycle = 0;
   window.ratio = 64;
   ratios.push_back(window);
   fork
-    random_traffic(crossing + 10, crossing + 1400, 8, 60);
+    calib_traffic(crossing + 10, crossing + 1400, 8, 60);
     begin
       tick(9000);
       foreach (settings[n]) begin
@@ -898,12 +785,12 @@ task automatic test_monitoring();
   window.ratio = 64;
   ratios.push_back(window);
   drain();
-  check_events();
+  check_epoch();
   check_service_slots(ratios, 20);
 
   // reads back to back while events fill the link
   values[0] = 16'h5347;
-  values[1] = 16'(latency);
+  values[1] = 16'(active_latency);
   values[2] = ctrl_value;
   values[3] = 16'd64;
   values[4] = 16'h0010;
@@ -913,7 +800,7 @@ task automatic test_monitoring();
   write_reg(5'h06, values[6]);
   settle();
   reply_cursor = u_rx.services.size();
-  first_service = reply_cursor;
+  reply_start = reply_cursor;
   s0 = crossing + 20;
   for (int k = 0; k < 8; k++) begin
     wait_crossing(s0 + 8 * k - 3);
@@ -922,17 +809,19 @@ task automatic test_monitoring();
         for (int p = 0; p < 16; p++) u_fe.drive_pulse(x, y, p, s0 + 8 * k, $urandom_range(8), $urandom_range(9, 60));
       end
     end
-    trigger(s0 + 8 * k + latency);
+    trigger(s0 + 8 * k + active_latency);
   end
-  wait_crossing(s0 + 60 + latency);
+  wait_crossing(s0 + 60 + active_latency);
   for (int n = 0; n < 24; n++) addresses.push_back(5'(n % 7));
   foreach (addresses[n]) u_cmd.send_read(addresses[n]);
   issued = addresses.size();
-  drain();
-  check_events();
+
+  // The model expects no dropped reply, so this part checks the replies itself.
+  drain(200000, 0);
+  check_epoch(0, NEVER, 0);
 
   // kept replies come in read order with the right values
-  for (int n = first_service; n < u_rx.services.size(); n++) begin
+  for (int n = reply_start; n < u_rx.services.size(); n++) begin
     tb_service_t service = u_rx.services[n];
     if (!service.is_reply) continue;
     while (cursor < issued && addresses[cursor] != service.addr) cursor++;
@@ -952,15 +841,4 @@ task automatic test_monitoring();
   if (kept + drops != issued)
     fail($sformatf("CNT_REPLY_DROPS expected %0d (%0d reads, %0d replies), seen %0d", issued - kept, issued, kept,
                    drops));
-endtask
-
-task automatic run_test(string name);
-  case (name)
-    "pixcfg": test_pixcfg();
-    "inject_sweep": test_inject_sweep();
-    "selftrig": test_selftrig();
-    "upsets": test_upsets();
-    "monitoring": test_monitoring();
-    default: fail($sformatf("unknown test %s", name));
-  endcase
 endtask

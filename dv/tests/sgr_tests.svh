@@ -8,6 +8,8 @@ int unsigned epoch_first_service = 0;
 int unsigned epoch_first_frame = 0;
 int unsigned epoch_first_hit = 0;
 int unsigned epoch_first_slip = 0;
+int unsigned epoch_first_inject = 0;
+longint unsigned upset_cycles[$];
 bit check_counter_rotation = 1;
 
 sgr_ref_model model = new(REGION_COLS, REGION_ROWS, BUFFER_DEPTH, N_LANES, MAX_LATENCY);
@@ -39,6 +41,8 @@ task automatic chip_reset(int unsigned cycles = 8);
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
+  epoch_first_inject = inject_log.size();
+  upset_cycles.delete();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   u_rx.region_cols = REGION_COLS;
@@ -110,7 +114,7 @@ function automatic int unsigned random_length();
 endfunction
 
 // Hits, frames and received events of this epoch into the model and scoreboard
-task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 64'hFFFF_FFFF_FFFF_FFFF);
+task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = NEVER, bit with_replies = 1);
   tb_event_t got[$];
   tb_service_t services[$];
   longint unsigned header_cycles[$];
@@ -134,7 +138,7 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 6
   foreach (model.errors[n]) $fatal(1, "FAIL [%s seed %0d] model: %s", setup, seed, model.errors[n]);
   board = new(setup, seed);
   board.check_events(model.events, got, prefix_only);
-  if (!prefix_only) board.check_replies(model.replies, services);
+  if (!prefix_only && with_replies) board.check_replies(model.replies, services);
   if (!prefix_only && check_counter_rotation) board.check_rotation(services);
   board.summary();
 endtask
@@ -145,10 +149,11 @@ task automatic load_model();
   for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) model.add_frame(u_cmd.log[n]);
   for (int n = epoch_first_slip; n < u_cmd.slip_crossings.size(); n++)
     model.add_slip_nibble(u_cmd.slip_crossings[n], u_cmd.slip_values[n], u_cmd.slip_cycles[n]);
+  foreach (upset_cycles[n]) model.add_upset(upset_cycles[n]);
 endtask
 
 // Wait until every expected event and reply has arrived, then a little longer
-task automatic drain(int unsigned timeout_cycles = 200000);
+task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1);
   longint unsigned header_cycles[$];
   longint unsigned start = cycle;
   u_cmd.wait_idle();
@@ -158,7 +163,9 @@ task automatic drain(int unsigned timeout_cycles = 200000);
     load_model();
     model.compute(header_cycles);
     for (int n = epoch_first_service; n < u_rx.services.size(); n++) if (u_rx.services[n].is_reply) replies++;
-    if (u_rx.events.size() - epoch_first_event >= model.events.size() && replies >= model.replies.size()) break;
+    if (u_rx.events.size() - epoch_first_event >= model.events.size() &&
+        (replies >= model.replies.size() || !wait_replies))
+      break;
     if (cycle - start > timeout_cycles)
       $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d",
              setup, seed, cycle, model.events.size(), model.replies.size(), u_rx.events.size() - epoch_first_event,
@@ -479,6 +486,8 @@ task automatic test_reset();
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
+  epoch_first_inject = inject_log.size();
+  upset_cycles.delete();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   first_event = epoch_first_event;
@@ -885,6 +894,11 @@ task automatic run_test(string name);
     "stamp_wrap": test_stamp_wrap();
     "rate": test_rate();
     "column_burst": test_column_burst();
+    "pixcfg": test_pixcfg();
+    "inject_sweep": test_inject_sweep();
+    "selftrig": test_selftrig();
+    "upsets": test_upsets();
+    "monitoring": test_monitoring();
     default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
   endcase
 endtask
