@@ -591,29 +591,40 @@ The header gets ``min(sum, 1024)`` as its record count and the truncated flag
 when the sum is over 1024. A header-only event takes no sum and its flags
 pass through unchanged.
 
-A data event then merges the records of its slot. Each column FIFO feeds a
-two-entry buffer at the builder edge through a registered ``o_col_ready``, so
-no combinational path runs out to a column and back in one cycle. The buffer
-takes records of any slot, and ``o_col_ready`` can be high while the column has
-nothing to send. ``sgr_builder_merge`` splits the columns into groups of 8. In
-each group a round-robin arbiter (``sgr_builder_rr``) moves one record of the
-current slot per cycle from its own column buffers into a two-entry group
-FIFO, and a second round-robin arbiter takes one record per cycle from the
-group FIFOs. Records of a later slot wait in their column buffer. Records
-beyond 1024 are drained and dropped. At full size the column buffers add about
-31,000 flip-flops, which is the price of a registered handshake across the
-width of the chip.
+A data event then merges the records of its slot. ``sgr_builder_merge``
+splits the columns into groups of 8 and looks straight at the column FIFO
+heads (``i_col_valid`` and the slot of ``i_col_record``). In each group a
+round-robin arbiter (``sgr_builder_rr``) picks one column whose head has the
+current slot and raises its ``o_col_ready`` in the next cycle, which is the
+pop. The record is taken in that cycle into a three-entry group FIFO, and a
+second round-robin arbiter takes one record per cycle from the group FIFOs.
+The pop is registered, so no combinational path runs out to a column and back
+in one cycle. A group grants only while its FIFO has room for the records
+already on their way, and records beyond 1024 are drained and dropped.
 
-The event ends when all columns have passed its slot, no column buffer or group
-FIFO held a record of the slot in the cycle before, and the group FIFOs are
-empty. A column keeps its records in slot order, so once it has passed the slot
-any record of that slot still on its way is in its buffer. The builder
-keeps the wrap bit of the current slot itself, and a column has passed it when
-``o_col_passed`` minus the slot pointer is 1 to 32 (modulo 64). The passed
-bits are registered twice, so the builder waits two cycles after taking an
-event before it trusts them. At the end it pushes ``ENC_END``, returns the
-slot one cycle later and pulses ``o_cnt_internal_error`` if the records merged
-differ from the sum.
+A column whose head is being popped shows that same head for one more cycle,
+so a plain arbiter could pop it only every other cycle. We let the arbiter pop
+it again at once without seeing the record behind. If that record belongs to
+a later slot, it goes into the group's park register and stands for the head
+of its column, which is not popped again until the parked record has been
+taken in its own event. A group with a parked record pops no column twice in a
+row, so one column alone then gives one record every other cycle, while
+several columns of the group still give one per cycle. For example, a column
+holding records 1 to 30 of slot 4 and then records of slot 5 is popped on 30
+consecutive cycles, and the 31st pop brings the first record of slot 5 into
+the park register, from where it is the first record merged for slot 5.
+
+The event ends when all columns have passed its slot and, in the cycle
+before, no column head or park register held a record of the slot, no pop
+was on its way and the group FIFOs were empty, and the group FIFOs are still
+empty. A column keeps its records in slot order, so once it has passed the
+slot any record of that slot still in its FIFO is at its head or behind a head
+of the same slot. The builder keeps the wrap bit of the current slot itself,
+and a column has passed it when ``o_col_passed`` minus the slot pointer is 1
+to 32 (modulo 64). The passed bits are registered twice, so the builder waits
+two cycles after taking an event before it trusts them. At the end it pushes
+``ENC_END``, returns the slot one cycle later and pulses
+``o_cnt_internal_error`` if the records merged differ from the sum.
 
 Clear ends the event being merged at once. At most the two records already in
 the item FIFO go ahead of its ``ENC_END``, and its slot is not returned,
@@ -621,18 +632,20 @@ because the TTC frees all slots at the end of the clear. If the item FIFO is
 full when clear rises, the builder leaves the merge and pushes ``ENC_END`` as
 soon as there is room. It must not wait in the merge state, because in PRBS
 mode the encoder can stay stalled for the whole clear, and the slot pointer
-of the cut event would then match records of the new slot ring. While clear is high
-the builder takes and drops every column record (which covers the cycles before
-the columns see the clear), flushes the sum pipeline, the count FIFO and the
-merge tree, and treats each event it takes as header-only.
+of the cut event would then match records of the new slot ring. While clear
+is high the builder pops and drops every column record (which covers the
+cycles before the columns see the clear), flushes the sum pipeline, the count
+FIFO, the group FIFOs and the park registers, and treats each event it takes
+as header-only.
 
 In PRBS mode (``i_hold``, CTRL bit 2) the builder takes no event, so every
 event keeps its queue entry and its slot. The input is registered, so
 ``o_event_ready`` falls in the cycle after CTRL changes. An event already
 taken goes on until the framer's input FIFO is full.
 
-``o_event_ready``, ``o_col_ready`` and ``o_item_ready`` are low in reset, and
-the first cycle after reset accepts.
+``o_event_ready``, ``o_col_ready`` and ``o_item_ready`` are low in reset.
+The first cycle after reset accepts an event or an item, and a record at a
+column head in that cycle is popped in the next.
 
 Hit encoder
 -----------

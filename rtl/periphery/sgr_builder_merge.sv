@@ -1,9 +1,11 @@
-// Merge tree of the event builder. Each column feeds a two-entry buffer at the
-// builder edge through a registered ready, so no handshake runs to a column and
-// back in one cycle. In each group of columns a round-robin arbiter moves one
-// buffered record of the current slot per cycle into a two-entry group FIFO,
-// and a second round-robin arbiter takes one record per cycle from the group
-// FIFOs. During a flush every column head is popped and dropped.
+// Merge tree of the event builder. In each group of columns a round-robin
+// arbiter looks at the column FIFO heads and sends a registered pop to one
+// column per cycle, and the record is taken into a three-entry group FIFO in
+// the next cycle. A column whose head is being popped can be popped again
+// right away before we see the record behind it, so one column alone still
+// gives one record per cycle. Such a record may belong to a later slot, and
+// then it waits in the group's park register until its slot comes. A second
+// round-robin arbiter takes one record per cycle from the group FIFOs.
 module sgr_builder_merge
   import sgr_pkg::*;
 #(
@@ -26,63 +28,29 @@ module sgr_builder_merge
 );
 
   localparam int unsigned GROUPS = (REGION_COLS + GROUP_COLS - 1) / GROUP_COLS;
-  localparam int unsigned GROUP_DEPTH = 2;
-  localparam int unsigned BUFFER_DEPTH = 2;
-  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH) + 1;
+  localparam int unsigned GROUP_DEPTH = 3;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_DEPTH) + 1;
   localparam int unsigned RECORD_BITS = $bits(col_record_t);
 
   logic [REGION_COLS-1:0] col_ready_r;
-  logic [REGION_COLS-1:0] buffer_ready;
-  logic [REGION_COLS-1:0] buffer_valid;
-  logic [REGION_COLS-1:0] buffer_match;
-  logic [REGION_COLS-1:0] buffer_pop;
-  col_record_t [REGION_COLS-1:0] buffer_record;
+  logic [REGION_COLS-1:0] head_match;
+  logic drain_r;
   logic [GROUPS-1:0] group_valid;
   logic [GROUPS-1:0] group_pop;
   logic [GROUPS-1:0] group_empty;
   logic [GROUPS-1:0] group_busy_r;
   col_record_t [GROUPS-1:0] group_record;
 
-  // Column buffers
   for (genvar x = 0; x < REGION_COLS; x++) begin : g_column
-    logic push;
-    logic [BUFFER_COUNT_W-1:0] count;
-    logic [BUFFER_COUNT_W-1:0] count_nxt;
+    assign head_match[x] = i_col_valid[x] && (i_col_record[x].slot == i_slot);
+  end
 
-    assign push = i_col_valid[x] && col_ready_r[x];
-
-    sgr_fifo #(
-        .WIDTH(RECORD_BITS),
-        .DEPTH(BUFFER_DEPTH)
-    ) u_buffer (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
-        .i_valid(push),
-        .i_data (i_col_record[x]),
-        .o_ready(buffer_ready[x]),
-        .o_valid(buffer_valid[x]),
-        .o_data (buffer_record[x]),
-        .i_ready(buffer_pop[x]),
-        .o_count(count)
-    );
-
-    assign buffer_match[x] = buffer_valid[x] && (buffer_record[x].slot == i_slot);
-
-    // The column sees ready one cycle late, so one entry stays free for that cycle
-    always_comb begin
-      count_nxt = count + BUFFER_COUNT_W'(push) - BUFFER_COUNT_W'(buffer_pop[x]);
-      if (i_flush) begin
-        count_nxt = '0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        col_ready_r[x] <= 1'b1;
-      end else begin
-        col_ready_r[x] <= (count_nxt < BUFFER_COUNT_W'(BUFFER_DEPTH));
-      end
+  // Pops issued during a flush drain the columns, and their records are dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= 1'b0;
+    end else begin
+      drain_r <= i_flush;
     end
   end
 
@@ -93,35 +61,122 @@ module sgr_builder_merge
     localparam int unsigned FIRST = g * GROUP_COLS;
     localparam int unsigned WIDTH = (FIRST + GROUP_COLS <= REGION_COLS) ? GROUP_COLS :
         REGION_COLS - FIRST;
+    localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
+    logic [WIDTH-1:0] popping;
+    logic [WIDTH-1:0] parked_here;
+    logic [WIDTH-1:0] request;
     logic [WIDTH-1:0] grant;
-    logic fifo_ready;
+    logic room;
+    logic park_match;
+    logic speculate_ok;
+    logic speculative_r;
+    logic unpark_r;
+    logic park_valid_r;
+    logic [INDEX_W-1:0] park_index_r;
+    col_record_t park_record_r;
+    logic [INDEX_W-1:0] pop_index;
+    logic taken;
+    logic take_valid;
+    col_record_t take_record;
+    logic take_match;
     logic push;
-    col_record_t push_record;
-    logic [$clog2(GROUP_DEPTH):0] fifo_count;
+    logic park;
+    logic fifo_ready;
+    logic [GROUP_COUNT_W-1:0] fifo_count;
+
+    assign popping = col_ready_r[FIRST+:WIDTH];
+
+    // Requests. A column whose head is being popped this cycle may be popped
+    // again only while the park register is free, because the record behind
+    // that head is unseen and can belong to a later slot.
+    assign park_match = park_valid_r && (park_record_r.slot == i_slot);
+    assign speculate_ok = !park_valid_r;
+    assign room = (fifo_count + GROUP_COUNT_W'(popping != '0) + GROUP_COUNT_W'(unpark_r)) <
+        GROUP_COUNT_W'(GROUP_DEPTH);
+
+    always_comb begin
+      for (int unsigned k = 0; k < WIDTH; k++) begin
+        parked_here[k] = park_valid_r && (park_index_r == INDEX_W'(k));
+        request[k] = parked_here[k] ? park_match && !unpark_r :
+            head_match[FIRST+k] && (!popping[k] || speculate_ok);
+      end
+    end
 
     sgr_builder_rr #(
         .WIDTH(WIDTH)
     ) u_arbiter (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_request(i_enable ? buffer_match[FIRST+:WIDTH] : '0),
-        .i_accept (fifo_ready && !i_flush),
+        .i_request(request),
+        .i_accept (i_enable && room && !i_flush),
         .o_grant  (grant)
     );
 
+    assign taken = i_enable && room && !i_flush && (grant != '0);
+
     always_comb begin
-      push_record = '0;
+      pop_index = '0;
       for (int unsigned k = 0; k < WIDTH; k++) begin
-        if (grant[k]) begin
-          push_record = push_record | buffer_record[FIRST+k];
+        if (popping[k]) begin
+          pop_index = INDEX_W'(k);
         end
       end
     end
 
-    assign push = (grant != '0) && fifo_ready && !i_flush;
-    assign buffer_pop[FIRST+:WIDTH] = i_flush ? buffer_valid[FIRST+:WIDTH] :
-        (fifo_ready ? grant : '0);
+    // Registered pops, one column per cycle, or every column while flushing
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        col_ready_r[FIRST+:WIDTH] <= '0;
+        speculative_r <= 1'b0;
+        unpark_r <= 1'b0;
+      end else if (i_flush) begin
+        col_ready_r[FIRST+:WIDTH] <= '1;
+        speculative_r <= 1'b0;
+        unpark_r <= 1'b0;
+      end else begin
+        col_ready_r[FIRST+:WIDTH] <= (taken && ((grant & parked_here) == '0)) ? grant : '0;
+        speculative_r <= taken && ((grant & popping) != '0);
+        unpark_r <= taken && ((grant & parked_here) != '0);
+      end
+    end
+
+    // Record taken one cycle after its pop
+    always_comb begin
+      take_record = '0;
+      for (int unsigned k = 0; k < WIDTH; k++) begin
+        if (popping[k]) begin
+          take_record = take_record | i_col_record[FIRST+k];
+        end
+      end
+      take_valid = ((popping & i_col_valid[FIRST+:WIDTH]) != '0) && !drain_r;
+      if (unpark_r) begin
+        take_record = park_record_r;
+        take_valid  = 1'b1;
+      end
+    end
+
+    assign take_match = (take_record.slot == i_slot);
+    assign push = take_valid && !i_flush && (take_match || !speculative_r);
+    assign park = take_valid && !i_flush && !take_match && speculative_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        park_valid_r <= 1'b0;
+        park_index_r <= '0;
+      end else if (park) begin
+        park_valid_r <= 1'b1;
+        park_index_r <= pop_index;
+      end else if (unpark_r) begin
+        park_valid_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (park) begin
+        park_record_r <= take_record;
+      end
+    end
 
     sgr_fifo #(
         .WIDTH(RECORD_BITS),
@@ -131,7 +186,7 @@ module sgr_builder_merge
         .i_rst_n(i_rst_n),
         .i_flush(i_flush),
         .i_valid(push),
-        .i_data (push_record),
+        .i_data (take_record),
         .o_ready(fifo_ready),
         .o_valid(group_valid[g]),
         .o_data (group_record[g]),
@@ -141,16 +196,32 @@ module sgr_builder_merge
 
     assign group_empty[g] = (fifo_count == '0);
 
-    // A record of the current slot still in a column FIFO is behind a full
-    // buffer or lands in one the cycle after it is seen, so the buffers and the
-    // group FIFO cover it once the column has passed the slot
+    // Once every column has passed the slot, any record of it left is at a
+    // column head, in the park register, on its way in or in the group FIFO
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
         group_busy_r[g] <= 1'b0;
       end else begin
-        group_busy_r[g] <= (buffer_match[FIRST+:WIDTH] != '0) || !group_empty[g];
+        group_busy_r[g] <= (head_match[FIRST+:WIDTH] != '0) || park_match || (popping != '0) ||
+            unpark_r || !group_empty[g];
       end
     end
+
+    // Assertions
+`ifndef SYNTHESIS
+    a_pop_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r || $onehot0(popping));
+    a_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+    a_plain_pop_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      take_valid && !speculative_r && !unpark_r |-> take_match);
+    a_no_pop_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !drain_r |-> (popping & parked_here) == '0);
+    a_park_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> !park_valid_r);
+`endif
   end
 
   // Group level
@@ -182,17 +253,15 @@ module sgr_builder_merge
 
   // Assertions
 `ifndef SYNTHESIS
-  a_buffer_room :
+  // The columns clear one cycle after the builder, so nothing arrives while
+  // the drain pops of the last flush cycle are still out
+  a_nothing_after_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_col_valid & col_ready_r) & ~buffer_ready) == '0);
-  a_pop_current_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flush |-> (buffer_pop & ~buffer_match) == '0);
-  a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (buffer_pop & ~buffer_valid) == '0);
+    drain_r && !i_flush |-> (i_col_valid & col_ready_r) == '0);
   a_pop_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable && !i_flush |-> buffer_pop == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ready_r != '0 |-> drain_r || $past(
+      i_enable
+  ));
   a_one_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(group_pop));
   a_merged_slot :

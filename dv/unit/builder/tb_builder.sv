@@ -461,18 +461,11 @@ module tb_builder;
   bit next_slot_waiting = 1'b0;
   bit column_filled = 1'b0;
 
-  always @(posedge clk) begin
-    if (rst_n && u_dut.merge_enable) begin
-      for (int x = 0; x < REGION_COLS; x++) begin
-        if (u_dut.u_merge.buffer_valid[x] &&
-            u_dut.u_merge.buffer_record[x].slot != u_dut.current_ptr_r[SLOT_W-1:0])
-          next_slot_waiting <= 1'b1;
-      end
-    end
-  end
-
   for (genvar g = 0; g < GROUPS; g++) begin : g_watch
     always @(posedge clk) begin
+      if (rst_n && u_dut.merge_enable && u_dut.u_merge.g_group[g].park_valid_r &&
+          u_dut.u_merge.g_group[g].park_record_r.slot != u_dut.current_ptr_r[SLOT_W-1:0])
+        next_slot_waiting <= 1'b1;
       if (rst_n && u_dut.merge_enable && !u_dut.u_merge.g_group[g].fifo_ready) begin
         for (int x = g * GROUP_COLS; x < (g + 1) * GROUP_COLS && x < REGION_COLS; x++)
         if (fifo[x].size() == COL_FIFO_DEPTH) column_filled <= 1'b1;
@@ -632,6 +625,14 @@ module tb_builder;
       $display("builder: %0d records in %0d cycles", records,
                last_record_cycle - first_record_cycle + 1);
 
+      // One column alone, one record per cycle
+      request_column(REGION_COLS / 2, 40);
+      wait_done(20000);
+      if (last_record_cycle - first_record_cycle + 1 > 40 + 2)
+        fail($sformatf(
+             "one column sent 40 records in %0d cycles", last_record_cycle - first_record_cycle + 1
+             ));
+
       // A column fills behind a full group buffer
       request_column(0, 40);
       request_column(REGION_COLS - 1, 6);
@@ -642,9 +643,10 @@ module tb_builder;
       wait_done(20000);
       if (!column_filled) fail("no column filled behind a full group buffer");
 
-      // Records of the next slot wait at the builder while the event ends
+      // A record of the next slot, popped behind the last one of its column,
+      // waits at the builder while the event ends
       request_column(0, 30);
-      request_column(1, 6);
+      request_column(0, 6);
       request_column(REGION_COLS - 1, 3);
       while (!(in_event && current.data)) @(negedge clk);
       ready_pct = 0;
