@@ -332,7 +332,7 @@ module sgr_top
   a_lanes_quiet_in_reset :
   assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_lane_data == '0);
   a_no_inject_in_reset :
-  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_inject == '0);
+  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> !(|o_inject));
 `endif
 
 endmodule
