@@ -999,6 +999,25 @@ module tb_ttc
     ready_percent = 70;
     wait_crossings(start_latency + 60);
 
+    // Clear while nothing is popped, as in PRBS mode: the data events queued
+    // before it leave dropped once popping resumes, and those queued after it
+    // keep the slots of the new ring
+    begin
+      int unsigned dropped_before;
+      dropped_before = dropped_expected;
+      mark_percent = 0;
+      overflow_percent = 0;
+      trig_percent = 60;
+      ready_percent = 0;
+      wait_crossings(12);
+      want_clear = 1'b1;
+      wait_crossings(CLEAR_CROSSINGS + 30);
+      ready_percent = 70;
+      wait_crossings(start_latency + 60);
+      if (dropped_expected == dropped_before)
+        fail("no queued data event dropped by the held clear");
+    end
+
     // Reset in mid-traffic, then a write in its first cycle
     locked = 1'b0;
     do_reset(3, MIN_LATENCY + 1);
@@ -1015,7 +1034,7 @@ module tb_ttc
     end
     if (events_checked < 200 || triggers_seen < 100 || expiries_seen < 1000 ||
         lost_total == 0 || table_drops == 0 || incomplete_total == 0 || internal_events == 0 ||
-        accepts_seen < 4 || rejects_seen < 2 || clears_seen != 1) begin
+        accepts_seen < 4 || rejects_seen < 2 || clears_seen != 2) begin
       fail($sformatf(
            "thin coverage: events %0d items %0d expiries %0d lost %0d drops %0d incomplete %0d internal %0d accepts %0d rejects %0d clears %0d",
            events_checked,
