@@ -373,9 +373,9 @@ crossing that starts after that. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
-records than its header says. Slots are all returned when the clear ends, ``V`` is set as above, and triggers whose selected crossing
-is older become incomplete events. Overflow history and internal trigger map
-are emptied.
+records than its header says. Slots are all returned when the clear ends,
+``V`` is set as above, and triggers whose selected crossing is older become
+incomplete events. Overflow history and internal trigger map are emptied.
 
 Broadcast timing
 ~~~~~~~~~~~~~~~~
@@ -570,8 +570,8 @@ decode of the write that clears it. Triggers go on under the rules of *Trigger
 control*, so queued events keep their entries and data events keep their
 slots. For example, when PRBS mode is turned on with no event queued or being
 built, exactly 64 events are queued and the 65th and later triggers are lost.
-Exactly 32 of the queued events hold slots, and each later trigger that would
-take a slot becomes a header-only event flagged dropped. An event that the
+If none of them is incomplete, exactly 32 hold slots, and each later trigger
+that would take a slot becomes a header-only event flagged dropped. An event that the
 builder took before PRBS mode came on goes on only as far as the framer's
 8-word input FIFO allows, so it can keep its slot until PRBS mode ends.
 
