@@ -157,7 +157,13 @@ def main():
     for job in jobs:
         _, _, title, mode, depth = job
         name, status, seconds, what = results[job]
-        verdict = "PASS" if status == "PASS" else ("KNOWN" if name in known else "FAIL")
+        # A reach task asserts that its target never happens, and passes when
+        # the bounded check refutes exactly that assertion
+        if name.endswith(".reach"):
+            reached = status == "FAIL" and what and all("a_reach" in item for item in what)
+            status = "REACHED" if reached else status
+        ok = status in ("PASS", "REACHED")
+        verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
         failed += verdict == "FAIL"
         note = known.get(name, "") if verdict == "KNOWN" else "; ".join(what[:3])
         print(f"{verdict} {name} ({title}) mode {mode} depth {depth} "

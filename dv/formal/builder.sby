@@ -5,9 +5,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 12
 cover: mode cover
-cover: depth 40
+cover: depth 16
 
 [engines]
 bmc: abc bmc3

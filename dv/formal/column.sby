@@ -5,12 +5,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 40
 cover: mode cover
-cover: depth 50
+cover: depth 40
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --single-unit -D FORMAL --top sgr_formal_column sgr_pkg.sv sgr_fifo.sv sgr_column_delay.sv sgr_column_tally.sv sgr_formal_region.sv assertions_on.sv sgr_column_arbiter.sv sgr_column.sv sgr_formal_column.sv

@@ -1,22 +1,21 @@
 # Command decoder, no parameters
 [tasks]
 prove
-cover
+reach
 
 [options]
 prove: mode prove
 prove: depth 12
-cover: mode cover
-cover: depth 180
-cover: skip 125
+reach: mode bmc
+reach: depth 140
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc boolector
+reach: abc bmc3
 
 [script]
 prove: read_slang --single-unit -D FORMAL --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
-cover: read_slang --single-unit -D FORMAL -D COVER_STREAM --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
+reach: read_slang --single-unit -D FORMAL -D REACH_TRIGGER --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
 prep -top sgr_formal_decoder
 
 [files]

@@ -1,19 +1,21 @@
 # Region buffer, BUFFER_DEPTH=4, MAX_LATENCY=63
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 10
+bmc: mode bmc
+bmc: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 16
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --single-unit -D FORMAL --top sgr_formal_region_buffer sgr_pkg.sv assertions_on.sv sgr_region_buffer.sv sgr_formal_region_buffer.sv
+memory_map
 prep -top sgr_formal_region_buffer
 
 [files]

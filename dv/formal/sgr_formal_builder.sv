@@ -53,6 +53,7 @@ module sgr_formal_builder
   logic count_valid;
   logic [REGION_COLS-1:0][COL_COUNT_W-1:0] col_count;
   logic release_valid;
+  logic internal_error;
 
   assign count_valid = i_count && !i_clear && count_ptr_r != trigger_ptr_r;
 
@@ -182,6 +183,11 @@ module sgr_formal_builder
   assume property (@(posedge i_clk)
     !(i_present && i_present_data) || present_ptr_r != trigger_ptr_r);
 
+  // The columns deliver exactly the records they counted, so the builder
+  // never reports a count mismatch
+  a_counts_met :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !internal_error);
+
   sgr_event_builder #(
       .REGION_COLS(REGION_COLS)
   ) u_builder (
@@ -204,7 +210,7 @@ module sgr_formal_builder
       .o_item              (),
       .i_item_ready        (i_item_ready),
       .o_cnt_truncated     (),
-      .o_cnt_internal_error()
+      .o_cnt_internal_error(internal_error)
   );
 
 endmodule

@@ -10,6 +10,8 @@ module sgr_formal_decoder
 );
 
   logic init_r = 1'b1;
+  logic frame_valid;
+  frame_cmd_t frame;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -19,9 +21,11 @@ module sgr_formal_decoder
   m_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
-`ifdef COVER_STREAM
-  // Covers only: a stream of sync frames that may leave the pattern in any
-  // cycle. Lock takes 128 nibbles, so this keeps the cover search small.
+`ifdef REACH_TRIGGER
+  // Reachability of a trigger after lock. A cover search to the 130 cycles
+  // that lock takes is too slow, so we assert that no trigger is ever acted
+  // on and expect the bounded check to refute it. The input is a stream of
+  // sync frames that may leave the pattern in any cycle.
   localparam logic [15:0] SYNC_BITS = {
     sgr_symbol_pkg::SYMBOL_TABLE[SYM_SYNC], sgr_symbol_pkg::SYMBOL_TABLE[SYM_SYNC_SECOND]
   };
@@ -41,6 +45,10 @@ module sgr_formal_decoder
   m_stream :
   assume property (@(posedge i_clk) i_cmd_valid && i_timing.running && i_timing.bx == '0
       && (stream_free || i_cmd_data == SYNC_BITS[4*(3-nibble_index_r)+:4]));
+
+  a_reach_no_trigger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(frame_valid && frame.trig_pattern != '0));
 `endif
 
   sgr_cmd_decoder u_decoder (
@@ -49,8 +57,8 @@ module sgr_formal_decoder
       .i_cmd_data      (i_cmd_data),
       .i_cmd_valid     (i_cmd_valid),
       .i_timing        (i_timing),
-      .o_frame_valid   (),
-      .o_frame         (),
+      .o_frame_valid   (frame_valid),
+      .o_frame         (frame),
       .o_reg_cmd       (),
       .o_gpulse_valid  (),
       .o_gpulse_targets(),

@@ -117,10 +117,10 @@ module sgr_formal_region_buffer
   assume property (@(posedge i_clk) i_kind != bcast_kind_e'(2'd3));
 
   // The trigger control expires a crossing L + D_EXP crossings after it and
-  // never falls further behind
-  m_expire_late :
-  assume property (@(posedge i_clk)
-    i_kind != BCAST_EXPIRE || 32'(expire_age) >= 32'(latency) + D_EXP);
+  // never falls further behind. The proof also lets an expiry come early, as
+  // soon as the crossing has closed, so that expiries fall inside its depth.
+  m_expire_closed :
+  assume property (@(posedge i_clk) i_kind != BCAST_EXPIRE || expire_age != '0);
   m_expire_keeps_up :
   assume property (@(posedge i_clk) !i_marker || 32'(expire_age) <= 32'(latency) + D_EXP);
 

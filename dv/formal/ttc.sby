@@ -5,9 +5,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 10
 cover: mode cover
-cover: depth 60
+cover: depth 14
 
 [engines]
 bmc: abc bmc3

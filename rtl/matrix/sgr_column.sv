@@ -525,7 +525,7 @@ module sgr_column
   slot_ptr_t seen_ptr_r;
   logic popped_r;
   slot_t popped_slot_r;
-  logic [CREDIT_W-1:0] enabled_r;
+  logic [ROW_W:0] enabled_r;
   logic hold_r;
   col_record_t hold_record_r;
   slot_ptr_t passed_last_r;
@@ -607,7 +607,7 @@ module sgr_column
         <= SLOT_W'(read_ptr_r[SLOT_W-1:0] - popped_slot_r));
   a_slot_finishes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    !granting_r || enabled_r <= CREDIT_W'(REGION_ROWS));
+    !granting_r || 32'(enabled_r) <= REGION_ROWS);
   a_passed_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     SLOT_PTR_W'(passed_ptr_r - passed_last_r) <= 1);

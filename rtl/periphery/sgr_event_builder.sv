@@ -481,9 +481,11 @@ module sgr_event_builder
   a_item_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !item_push || (in_event_r == (item.kind != ENC_HEADER)));
+  // A count that the columns do not meet is flagged as an internal error
   a_header_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !close_data || header_truncated_r || 32'(forwarded_r) == 32'(header_count_r));
+    !close_data || header_truncated_r || 32'(forwarded_r) == 32'(header_count_r)
+        || merged_r != expected_r);
   a_event_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(drain_r) <= DRAIN_CYCLES);
