@@ -76,8 +76,7 @@ Pixel region front end
 A region (``sgr_region``) holds 16 pixels. The discriminators pass a
 two-flop synchronizer (``sgr_sync``) into the front end
 (``sgr_region_front``). The front end keeps a local phase counter, which the
-crossing marker restarts at 0 and which stops at 8 if no marker comes, and
-the stamp of the current crossing, which it takes from the marker.
+crossing marker restarts at 0 and which stops at 8 if no marker comes.
 
 A leading edge is a synchronized sample that is high after a low one, on a
 pixel that is not masked. The front end records the phase of the edge and
@@ -89,7 +88,8 @@ record keeps the first pulse's phase and ToT.
 
 At each crossing marker the edges collected during the crossing that ends are
 handed to the buffer as one record (``o_close``), with the stamp of that
-crossing. The ToT counts go along as they stand, without the step of the
+crossing. Marker stamps are consecutive, so that stamp is the marker's own
+stamp minus one and the region keeps no stamp register. The ToT counts go along as they stand, without the step of the
 marker cycle. Pixels whose pulse is still high at the marker are flagged
 (``o_continue``), and the buffer lets them write their final ToT later. A
 pulse ends (``o_done``) in the first cycle its pixel is low, or when it
@@ -119,7 +119,7 @@ Region contract, in cycles as the region sees them:
   crossing marker seen in cycle ``m`` makes port cycle ``m - 2`` phase 0.
 * ``i_ctrl.inject`` in cycle ``m`` gives ``o_inject`` in cycle ``m + 1`` on
   enabled pixels.
-* ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses two cycles after
+* ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses one cycle after
   the crossing marker that ends the crossing they describe.
 * Row 0 of a chain takes ``i_cfg_din``, which the column base has already
   replaced with the returned top bit when ``cfg_recirculate`` is set. Regions
@@ -128,14 +128,17 @@ Region contract, in cycles as the region sees them:
 Region buffer and matcher
 -------------------------
 
-The buffer (``sgr_region_buffer``) has ``BUFFER_DEPTH`` entries, a free set,
-a matched set and a match-order list. An entry stores the stamp, the hitmap,
-and a phase and a ToT for each of the 16 pixels (fields of pixels that did
-not fire read as zero). It keeps only the stamp bits that tell apart the
-crossings an entry can live through, plus the epoch bit above them, which is
-``clog2(MAX_LATENCY + 1) + 1`` bits (10 at 511, 7 at 63).
+The buffer (``sgr_region_buffer``) has ``BUFFER_DEPTH`` entries, a free set
+and a matched set. An entry holds a key, and a phase code and a ToT for each
+of the 16 pixels. The key is the entry's stamp while it is unmatched and the
+trigger's slot once it is matched, because a matched entry never compares
+its stamp again. It is ``clog2(MAX_LATENCY + 1) + 1`` bits wide, the stamp
+bits that tell apart the crossings an entry can live through plus the epoch
+bit above them (10 at 511, 7 at 63). A pixel that did not fire gets phase
+code 15. Any code of 9 or more means no hit, so the entry needs no hitmap,
+and the ToT of such a pixel is left as it comes.
 
-A closing crossing takes the first free entry. The allocation looks at the
+A closing crossing takes the lowest free entry. The allocation looks at the
 free set as it stands at the start of the marker cycle, so an entry freed by
 an expiry or a grant in that same cycle is available from the next crossing.
 If no entry is free the record is lost and ``o_overflow`` pulses. Each pixel
@@ -145,36 +148,43 @@ final ToT there when the pulse ends.
 Broadcast items are compared with the occupied, unmatched entries only in the
 cycle they arrive:
 
-* A trigger item with a matching stamp marks the entry matched, stores the
-  item's slot and appends the entry to the match-order list. At most one
-  entry can match, because a region forms one record per crossing.
+* A trigger item with a matching stamp marks the entry matched and writes
+  the item's slot into its key. At most one entry can match, because a
+  region forms one record per crossing.
 * An expiry item frees the matching entries.
 * Matched entries ignore both and wait for readout.
 
-Triggers are broadcast in slot order, so the list is also in slot order. Its
-head requests readout (``o_req``) when its slot is the column's read slot
-(``i_read_slot``). A grant frees the head and returns its record in the next
-cycle. A trigger and an expiry cannot arrive in the same cycle, because
-the bus carries one item per cycle.
+A matched entry requests readout (``o_req``) when its slot is the column's
+read slot (``i_read_slot``). A slot belongs to one trigger and a region holds
+at most one record of it, so at most one entry requests. The column reads
+slots in trigger order, so the records leave in match order without a list.
+A grant frees the requesting entry and latches its index, and the record is
+read from the entry in the next cycle. The freed entry can be taken again in
+that cycle only by a closing crossing, whose data lands at the end of the
+cycle. A trigger and an expiry cannot arrive in the same cycle, because the
+bus carries one item per cycle.
 
-Clear (``i_ctrl.clear``) frees all entries, empties the list, drops the ToT
-pointers so that pulses ending later write nothing, and drops the edges
-collected for the current crossing. Edges after clear falls form a record at
-the end of that crossing, with its stamp. Broadcast items are ignored while
-clear is high. A grant in a clear cycle still returns its record in the next
-cycle, and the column drops it.
+Clear (``i_ctrl.clear``) frees all entries, drops the ToT pointers so that
+pulses ending later write nothing, and drops the edges collected for the
+current crossing. Edges after clear falls form a record at the end of that
+crossing, with its stamp. Broadcast items are ignored while clear is high. A
+grant in a clear cycle still returns its record in the next cycle, and the
+column drops it.
 
 Region contract for the buffer ports:
 
 * A trigger item in cycle ``m`` gives ``o_match`` in cycle ``m + 1``, high
   when an unmatched entry with that stamp was matched.
-* ``o_req`` is registered and reflects whether the oldest matched entry has
-  slot ``i_read_slot``. It is valid from the second cycle after either changes.
+* ``o_req`` is registered and reflects whether a matched entry has slot
+  ``i_read_slot``. It is valid from the second cycle after either changes.
   As built, a match shows two cycles after the trigger item and a change of
   ``i_read_slot`` one cycle after it. ``o_req`` is low in the cycle after a
   clear cycle or a grant.
-* ``i_grant`` in cycle ``m`` (only while ``o_req`` is high) gives
-  ``o_record_valid`` and ``o_record`` in cycle ``m + 1`` and frees the entry.
+* ``i_grant`` in cycle ``m`` (only while ``o_req`` is high, with the
+  ``i_read_slot`` that raised it) gives ``o_record_valid``,
+  ``o_record_phase`` and ``o_record_tot`` in cycle ``m + 1`` and frees the
+  entry. The record lines are valid in that cycle only. ``o_record_phase``
+  carries the phase codes and ``o_record_tot`` the raw ToT fields.
 * ``i_ctrl.clear`` frees every entry and forgets every pending pulse.
 
 The final ToT of a hit is written at most 16 crossings after the hit, and the
@@ -231,6 +241,13 @@ segment. At 80 rows a record reaches the FIFO 9 cycles after its grant, and
 records of one slot arrive one per cycle in grant order, so they leave the
 FIFO in increasing row order.
 
+Records travel down the column and wait in the FIFO as the regions hold
+them, a phase code and a ToT per pixel (128 bits). The column decodes them
+once, at the FIFO output: a pixel with a phase code below 9 is in the
+hitmap, and the phase and ToT of every other pixel read as zero. The
+decoding costs one small gate per field for the whole column instead of one
+per region.
+
 For example, a slot with records in rows 3, 17 and 64 at 80 rows is
 gathered, granted in three consecutive cycles (rows 3, 17, 64), and pushed
 into the FIFO 9 to 11 cycles after the first grant. An empty slot costs 14
@@ -254,7 +271,7 @@ trigger item at the regions         8      ``FANOUT_DELAY``
 ``o_match`` of the regions          9
 ``o_col_count``, ``o_count_valid``  20     ``MATCH_COUNT_DELAY``
 marker at the regions               8
-``o_overflow``, ``o_hitor``         10     of the crossing the marker closes
+``o_overflow``, ``o_hitor``         9      of the crossing the marker closes
 column overflow count and hit-OR    16
 ``o_summary`` of the matrix         20     for the crossing before the marker
 =================================== ====== =====================================

@@ -53,11 +53,16 @@ module sgr_column
 
   // Count and summary alignment
   localparam int unsigned MATCH_CYCLE = FANOUT_DELAY + 1;
-  localparam int unsigned PULSE_CYCLE = FANOUT_DELAY + 2;
+  localparam int unsigned PULSE_CYCLE = FANOUT_DELAY + 1;
   localparam int unsigned MATCH_LATENCY = COUNT_DELAY - MATCH_CYCLE;
   localparam int unsigned PULSE_LATENCY = SUMMARY_DELAY - PULSE_CYCLE;
 
-  localparam int unsigned FIFO_W = SLOT_W + ROW_W + $bits(region_record_t);
+  typedef struct packed {
+    logic [REGION_PIXELS-1:0][PHASE_W-1:0] phase;
+    logic [REGION_PIXELS-1:0][TOT_W-1:0]   tot;
+  } coded_record_t;
+
+  localparam int unsigned FIFO_W = SLOT_W + ROW_W + $bits(coded_record_t);
 
   if (CTRL_GROUPS > FANOUT_DELAY || REGION_ROWS > (1 << ROW_W) || COUNT_DELAY <= MATCH_CYCLE
       || SUMMARY_DELAY <= PULSE_CYCLE + SEGMENTS) begin : g_bad_size
@@ -82,8 +87,8 @@ module sgr_column
   logic [REGION_ROWS-1:0] region_req;
   logic [REGION_ROWS-1:0] region_grant;
   logic [REGION_ROWS-1:0] region_record_valid;
-  region_record_t region_record[REGION_ROWS];
-  region_record_t segment_record[SEGMENTS][SEGMENT_ROWS];
+  coded_record_t region_record[REGION_ROWS];
+  coded_record_t segment_record[SEGMENTS][SEGMENT_ROWS];
   logic [REGION_ROWS-1:0] region_match;
   logic [REGION_ROWS-1:0] region_overflow;
   logic [REGION_ROWS-1:0][HITOR_LINES-1:0] region_hitor;
@@ -101,7 +106,7 @@ module sgr_column
   logic [SEGMENTS-1:0] down_valid_r;
   logic [SEGMENTS-1:0][ROW_W-1:0] down_row_r;
   slot_t [SEGMENTS-1:0] down_slot_r;
-  region_record_t down_record_r[SEGMENTS];
+  coded_record_t down_record_r[SEGMENTS];
   logic [SEGMENTS-1:0][REGION_ROWS-1:0] req_chain_r;
 
   logic base_trigger;
@@ -202,7 +207,8 @@ module sgr_column
         .o_req         (region_req[row]),
         .i_grant       (region_grant[row]),
         .o_record_valid(region_record_valid[row]),
-        .o_record      (region_record[row]),
+        .o_record_phase(region_record[row].phase),
+        .o_record_tot  (region_record[row].tot),
         .o_match       (region_match[row]),
         .o_overflow    (region_overflow[row]),
         .o_hitor       (region_hitor[row]),
@@ -247,8 +253,9 @@ module sgr_column
   always_comb begin
     region_grant = '0;
     for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
-      region_grant |= ((REGION_ROWS)'(segment_grant[segment]) << segment_row[segment])
-          & segment_mask(segment);
+      if (segment_grant[segment]) begin
+        region_grant |= ((REGION_ROWS)'(1) << segment_row[segment]) & segment_mask(segment);
+      end
     end
   end
 
@@ -419,10 +426,21 @@ module sgr_column
       .o_count(fifo_count)
   );
 
+  // Record decode
+  // Regions and FIFO keep a phase code per pixel, and a code from PHASES up
+  // marks a pixel without a hit, whose phase and ToT read as zero.
   always_comb begin
+    coded_record_t coded;
     o_record = '0;
-    {o_record.slot, o_record.row, o_record.data} = fifo_data;
+    {o_record.slot, o_record.row, coded} = fifo_data;
     o_record.col = i_col_index;
+    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+      if (coded.phase[pixel] < PHASE_W'(PHASES)) begin
+        o_record.data.hitmap[pixel] = 1'b1;
+        o_record.data.phase[pixel] = coded.phase[pixel];
+        o_record.data.tot[pixel] = coded.tot[pixel];
+      end
+    end
   end
 
   // Match count

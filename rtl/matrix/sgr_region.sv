@@ -9,25 +9,30 @@ module sgr_region
     parameter int unsigned BUFFER_DEPTH = 12,
     parameter int unsigned MAX_LATENCY  = 511
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The column base uses the column selection fields of the bundle
-    input  matrix_ctrl_t                       i_ctrl,
+    input  matrix_ctrl_t                                  i_ctrl,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [REGION_PIXELS-1:0] i_disc,
-    output logic           [REGION_PIXELS-1:0] o_inject,
-    input  slot_t                              i_read_slot,
-    output logic                               o_req,
-    input  logic                               i_grant,
-    output logic                               o_record_valid,
-    output region_record_t                     o_record,
-    output logic                               o_match,
-    output logic                               o_overflow,
-    output logic           [  HITOR_LINES-1:0] o_hitor,
-    input  logic                               i_cfg_din,
-    output logic                               o_cfg_dout
+    input  logic         [REGION_PIXELS-1:0]              i_disc,
+    output logic         [REGION_PIXELS-1:0]              o_inject,
+    input  slot_t                                         i_read_slot,
+    output logic                                          o_req,
+    input  logic                                          i_grant,
+    output logic                                          o_record_valid,
+    output logic         [REGION_PIXELS-1:0][PHASE_W-1:0] o_record_phase,
+    output logic         [REGION_PIXELS-1:0][  TOT_W-1:0] o_record_tot,
+    output logic                                          o_match,
+    output logic                                          o_overflow,
+    output logic         [  HITOR_LINES-1:0]              o_hitor,
+    input  logic                                          i_cfg_din,
+    output logic                                          o_cfg_dout
 );
+
+  // Keep the region out of line in simulation. Inlined, every row of a
+  // column gets its own copy of the region's generated code.
+  /*verilator no_inline_module*/
 
   typedef struct packed {
     logic [HITOR_GROUP_W-1:0] group;
@@ -38,7 +43,6 @@ module sgr_region
   pixel_config_t chain_r;
   pixel_config_t active_r;
   hitmap_t inject_r;
-  logic [HITOR_LINES-1:0] hitor_stage_r;
   logic [HITOR_LINES-1:0] hitor_r;
 
   hitmap_t sample;
@@ -134,7 +138,8 @@ module sgr_region
       .o_req         (o_req),
       .i_grant       (i_grant),
       .o_record_valid(o_record_valid),
-      .o_record      (o_record),
+      .o_record_phase(o_record_phase),
+      .o_record_tot  (o_record_tot),
       .o_match       (o_match),
       .o_overflow    (o_overflow)
   );
@@ -142,11 +147,9 @@ module sgr_region
   // Hit-OR, lined up with the overflow pulse
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hitor_stage_r <= '0;
       hitor_r <= '0;
     end else begin
-      hitor_stage_r <= close ? HITOR_LINES'(1) << active_r.group : '0;
-      hitor_r <= hitor_stage_r;
+      hitor_r <= close ? HITOR_LINES'(1) << active_r.group : '0;
     end
   end
 

@@ -1,46 +1,54 @@
-// Record buffer and matcher of a region. A closing crossing takes the first
+// Record buffer and matcher of a region. A closing crossing takes the lowest
 // free entry, and pixels whose pulse is still running keep a pointer to it to
 // write their final ToT later. Broadcast items compare their stamp with the
-// unmatched entries only in the cycle they arrive: a trigger gives the entry
-// its slot and appends it to the match-order list, an expiry frees it. The
-// head of that list requests readout when its slot is the column's read slot.
+// unmatched entries in the cycle they arrive: a trigger marks the entry
+// matched and stores its slot in place of the stamp, an expiry frees it. A
+// matched entry requests readout while its slot is the column's read slot.
 module sgr_region_buffer
   import sgr_pkg::*;
 #(
     parameter int unsigned BUFFER_DEPTH = 12,
     parameter int unsigned MAX_LATENCY  = 511
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_clear,
-    input  logic                                            i_close,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_clear,
+    input  logic                                     i_close,
     // verilator lint_off UNUSEDSIGNAL
     // Stamp bits above the entry stamp are not stored at small MAX_LATENCY
-    input  stamp_t                                          i_close_stamp,
+    input  stamp_t                                   i_close_stamp,
     // verilator lint_on UNUSEDSIGNAL
-    input  hitmap_t                                         i_hitmap,
-    input  logic           [REGION_PIXELS-1:0][PHASE_W-1:0] i_phase,
-    input  logic           [REGION_PIXELS-1:0][  TOT_W-1:0] i_tot,
-    input  hitmap_t                                         i_tot_step,
-    input  hitmap_t                                         i_continue,
-    input  hitmap_t                                         i_done,
-    input  bcast_t                                          i_bcast,
-    input  slot_t                                           i_read_slot,
-    output logic                                            o_req,
-    input  logic                                            i_grant,
-    output logic                                            o_record_valid,
-    output region_record_t                                  o_record,
-    output logic                                            o_match,
-    output logic                                            o_overflow
+    input  hitmap_t                                  i_hitmap,
+    input  logic    [REGION_PIXELS-1:0][PHASE_W-1:0] i_phase,
+    input  logic    [REGION_PIXELS-1:0][  TOT_W-1:0] i_tot,
+    input  hitmap_t                                  i_tot_step,
+    input  hitmap_t                                  i_continue,
+    input  hitmap_t                                  i_done,
+    input  bcast_t                                   i_bcast,
+    input  slot_t                                    i_read_slot,
+    output logic                                     o_req,
+    input  logic                                     i_grant,
+    output logic                                     o_record_valid,
+    output logic    [REGION_PIXELS-1:0][PHASE_W-1:0] o_record_phase,
+    output logic    [REGION_PIXELS-1:0][  TOT_W-1:0] o_record_tot,
+    output logic                                     o_match,
+    output logic                                     o_overflow
 );
 
   // Entries keep the stamp bits that tell apart every crossing an entry can
   // live through, plus the epoch bit above them.
-  localparam int unsigned ENTRY_STAMP_W = $clog2(MAX_LATENCY + 1) + 1;
+  localparam int unsigned KEY_W = $clog2(MAX_LATENCY + 1) + 1;
   localparam int unsigned INDEX_W = $clog2(BUFFER_DEPTH);
-  localparam int unsigned COUNT_W = $clog2(BUFFER_DEPTH + 1);
 
-  typedef logic [ENTRY_STAMP_W-1:0] entry_stamp_t;
+  // Phase code of a pixel that did not fire. Any code from PHASES up reads
+  // as no hit, so the entry needs no hitmap of its own.
+  localparam phase_t NOT_FIRED = '1;
+
+  if (KEY_W < SLOT_W) begin : g_bad_key
+    $error("sgr_region_buffer: a %0d-bit key cannot hold a slot", KEY_W);
+  end
+
+  typedef logic [KEY_W-1:0] key_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [BUFFER_DEPTH-1:0] entry_set_t;
   typedef logic [REGION_PIXELS-1:0][PHASE_W-1:0] phase_set_t;
@@ -52,132 +60,105 @@ module sgr_region_buffer
   entry_set_t matched_r;
 
   // Entry storage
-  entry_stamp_t stamp_mem[BUFFER_DEPTH];
-  hitmap_t hitmap_mem[BUFFER_DEPTH];
+  // The key is the entry's stamp until a trigger matches it and the
+  // trigger's slot from then on, because a matched entry never compares its
+  // stamp again.
+  key_t key_mem[BUFFER_DEPTH];
   phase_set_t phase_mem[BUFFER_DEPTH];
   tot_set_t tot_mem[BUFFER_DEPTH];
-  slot_t slot_mem[BUFFER_DEPTH];
 
   // ToT pointers of running pulses
   pointer_set_t pointer_r;
   hitmap_t pointer_valid_r;
 
-  // Match-order list
-  index_t order_mem[BUFFER_DEPTH];
-  index_t order_head_r;
-  index_t order_tail_r;
-  logic [COUNT_W-1:0] order_count_r;
-
   logic alloc;
+  entry_set_t alloc_select;
   index_t alloc_index;
   logic lost;
   logic bcast_valid;
   logic trigger;
   logic expire;
+  entry_set_t bcast_hits;
+  entry_set_t read_select;
   logic grant;
   hitmap_t tot_write;
-  logic overflow_stage_r;
-  logic overflow_r;
+  index_t read_index_r;
+  logic record_valid_r;
   logic req_r;
   logic match_r;
-  logic record_valid_r;
-  region_record_t record_r;
+  logic overflow_r;
 
-  function automatic index_t first_index(input entry_set_t set);
-    index_t index = '0;
-    for (int e = BUFFER_DEPTH - 1; e >= 0; e--) begin
-      if (set[e]) begin
-        index = index_t'(e);
+  function automatic entry_set_t lowest_set(input entry_set_t set);
+    entry_set_t result;
+    logic below;
+    below = 1'b0;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      result[e] = set[e] && !below;
+      below = below || set[e];
+    end
+    return result;
+  endfunction
+
+  function automatic index_t index_of(input entry_set_t select);
+    index_t index;
+    index = '0;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      if (select[e]) begin
+        index |= index_t'(e);
       end
     end
     return index;
   endfunction
 
-  function automatic index_t next_index(input index_t index);
-    return (index == index_t'(BUFFER_DEPTH - 1)) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic tot_set_t fired_tot(input tot_set_t counts, input hitmap_t fired);
-    tot_set_t result;
-    for (int p = 0; p < REGION_PIXELS; p++) begin
-      result[p] = fired[p] ? counts[p] : '0;
-    end
-    return result;
-  endfunction
-
-  function automatic phase_set_t fired_phases(input phase_set_t phases, input hitmap_t fired);
+  function automatic phase_set_t coded_phases(input phase_set_t phases, input hitmap_t fired);
     phase_set_t result;
     for (int p = 0; p < REGION_PIXELS; p++) begin
-      result[p] = fired[p] ? phases[p] : '0;
+      result[p] = fired[p] ? phases[p] : NOT_FIRED;
     end
     return result;
   endfunction
 
-  assign alloc = i_close && |free_r;
-  assign alloc_index = first_index(free_r);
-  assign lost = i_close && !(|free_r);
+  assign alloc_select = i_close ? lowest_set(free_r) : '0;
+  assign alloc_index = index_of(alloc_select);
+  assign alloc = (alloc_select != '0);
+  assign lost = i_close && (free_r == '0);
   assign bcast_valid = (i_bcast.kind != BCAST_IDLE) && !i_clear;
   assign trigger = bcast_valid && (i_bcast.kind == BCAST_TRIGGER);
   assign expire = bcast_valid && (i_bcast.kind == BCAST_EXPIRE);
-  assign grant = i_grant && (order_count_r != '0);
   assign tot_write = i_done & pointer_valid_r;
 
-  // Entry state and match-order list
-  // Every storage write below is one whole word under a rare enable, so a
-  // cycle without a marker, broadcast item, grant or pulse end costs little
-  // in simulation.
+  // Broadcast compare
+  // It runs only with an item on the bus, to keep simulation cheap.
+  always_comb begin
+    bcast_hits = '0;
+    if (bcast_valid) begin
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        bcast_hits[e] = !free_r[e] && !matched_r[e] && (key_mem[e] == i_bcast.stamp[KEY_W-1:0]);
+      end
+    end
+  end
+
+  // Matched entry of the read slot
+  // There is at most one, since a slot belongs to one trigger and a region
+  // holds one record per crossing.
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      read_select[e] = matched_r[e] && (key_mem[e][SLOT_W-1:0] == i_read_slot);
+    end
+  end
+
+  assign grant = i_grant && (read_select != '0);
+
+  // Entry state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       free_r <= '1;
       matched_r <= '0;
-      order_head_r <= '0;
-      order_tail_r <= '0;
-      order_count_r <= '0;
       match_r <= 1'b0;
     end else begin
-      automatic entry_set_t free_nxt = free_r;
-      automatic entry_set_t matched_nxt = matched_r;
-      automatic logic push = 1'b0;
-
-      // Allocation
-      if (alloc) begin
-        free_nxt[alloc_index] = 1'b0;
-      end
-
-      // Broadcast match
-      if (bcast_valid) begin
-        automatic entry_set_t hits = '0;
-        for (int e = 0; e < BUFFER_DEPTH; e++) begin
-          hits[e] = !free_r[e] && !matched_r[e]
-              && (stamp_mem[e] == i_bcast.stamp[ENTRY_STAMP_W-1:0]);
-        end
-        if (trigger && |hits) begin
-          push = 1'b1;
-          matched_nxt = matched_nxt | hits;
-          slot_mem[first_index(hits)] <= i_bcast.slot;
-          order_mem[order_tail_r] <= first_index(hits);
-        end
-        if (expire) begin
-          free_nxt = free_nxt | hits;
-        end
-      end
-
-      // Readout
-      if (grant) begin
-        free_nxt[order_mem[order_head_r]] = 1'b1;
-        matched_nxt[order_mem[order_head_r]] = 1'b0;
-        order_head_r <= next_index(order_head_r);
-      end
-
-      if (push) begin
-        order_tail_r <= next_index(order_tail_r);
-      end
-      if (push != grant) begin
-        order_count_r <= push ? order_count_r + 1'b1 : order_count_r - 1'b1;
-      end
-      free_r <= free_nxt;
-      matched_r <= matched_nxt;
-      match_r <= push;
+      free_r <= (free_r & ~alloc_select) | (expire ? bcast_hits : '0) | (grant ? read_select : '0);
+      matched_r <= (matched_r | (trigger ? bcast_hits : '0)) & ~(grant ? read_select : '0);
+      match_r <= trigger && (bcast_hits != '0);
     end
   end
 
@@ -189,14 +170,10 @@ module sgr_region_buffer
       pointer_valid_r <= '0;
     end else if (alloc || |tot_write) begin
       automatic hitmap_t attach = alloc ? i_hitmap & i_continue : '0;
-      automatic pointer_set_t pointer_nxt = pointer_r;
       for (int p = 0; p < REGION_PIXELS; p++) begin
         if (attach[p]) begin
-          pointer_nxt[p] = alloc_index;
+          pointer_r[p] <= alloc_index;
         end
-      end
-      if (|attach) begin
-        pointer_r <= pointer_nxt;
       end
       pointer_valid_r <= (pointer_valid_r & ~tot_write) | attach;
     end
@@ -205,52 +182,67 @@ module sgr_region_buffer
   // Entry storage
   // A new record takes the ToT counts without the marker's own step. Only
   // pulses that are still high at the marker take that step, and they keep a
-  // pointer and write their final count later.
+  // pointer and write their final count later. The ToT of a pixel that did
+  // not fire is stored as it comes, since its phase code marks it unused.
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      stamp_mem[alloc_index] <= i_close_stamp[ENTRY_STAMP_W-1:0];
-      hitmap_mem[alloc_index] <= i_hitmap;
-      phase_mem[alloc_index] <= fired_phases(i_phase, i_hitmap);
-      tot_mem[alloc_index] <= fired_tot(i_tot, i_hitmap);
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        if (alloc_select[e]) begin
+          key_mem[e]   <= i_close_stamp[KEY_W-1:0];
+          phase_mem[e] <= coded_phases(i_phase, i_hitmap);
+          tot_mem[e]   <= i_tot;
+        end
+      end
     end
+    if (trigger) begin
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        if (bcast_hits[e]) begin
+          key_mem[e] <= KEY_W'(i_bcast.slot);
+        end
+      end
+    end
+    // Written per entry, so that no pointer value past the last entry
+    // implies storage
     if (|tot_write) begin
-      for (int p = 0; p < REGION_PIXELS; p++) begin
-        if (tot_write[p]) begin
-          tot_mem[pointer_r[p]][p] <= i_tot[p] + tot_t'(i_tot_step[p]);
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        for (int p = 0; p < REGION_PIXELS; p++) begin
+          if (tot_write[p] && pointer_r[p] == index_t'(e)) begin
+            tot_mem[e][p] <= i_tot[p] + tot_t'(i_tot_step[p]);
+          end
         end
       end
     end
   end
 
-  // Readout data
+  // Readout
+  // The record is read from its entry in the cycle after the grant. The
+  // grant frees the entry, and a record that takes it in that cycle is
+  // written only at its end.
   always_ff @(posedge i_clk) begin
     if (grant) begin
-      record_r.hitmap <= hitmap_mem[order_mem[order_head_r]];
-      record_r.phase <= phase_mem[order_mem[order_head_r]];
-      record_r.tot <= tot_mem[order_mem[order_head_r]];
+      read_index_r <= index_of(read_select);
     end
   end
+
+  assign o_record_phase = phase_mem[read_index_r];
+  assign o_record_tot   = tot_mem[read_index_r];
 
   // Request, record valid and overflow
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r <= 1'b0;
       record_valid_r <= 1'b0;
-      overflow_stage_r <= 1'b0;
       overflow_r <= 1'b0;
     end else begin
-      req_r <= !i_clear && !i_grant && (order_count_r != '0)
-          && (slot_mem[order_mem[order_head_r]] == i_read_slot);
+      req_r <= !i_clear && !i_grant && (read_select != '0);
       record_valid_r <= grant;
-      overflow_stage_r <= lost;
-      overflow_r <= overflow_stage_r;
+      overflow_r <= lost;
     end
   end
 
   assign o_req = req_r;
   assign o_match = match_r;
   assign o_record_valid = record_valid_r;
-  assign o_record = record_r;
   assign o_overflow = overflow_r;
 
   // Assertions
@@ -268,7 +260,7 @@ module sgr_region_buffer
       slot_taken_r <= 1'b0;
       if (trigger) begin
         for (int e = 0; e < BUFFER_DEPTH; e++) begin
-          if (matched_r[e] && slot_mem[e] == i_bcast.slot) begin
+          if (matched_r[e] && key_mem[e][SLOT_W-1:0] == i_bcast.slot) begin
             slot_taken_r <= 1'b1;
           end
         end
@@ -280,14 +272,12 @@ module sgr_region_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |=> !i_close);
   a_free_and_matched_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & matched_r) == '0);
-  a_list_counts_matched :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r == COUNT_W'($countones(
-      matched_r
-  )));
   a_one_matched_entry_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_taken_r);
   a_grant_while_requesting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
+  a_grant_finds_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> $onehot(read_select));
   a_match_after_trigger :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_match |-> trigger_r);
 `endif

@@ -30,12 +30,10 @@ module sgr_region_front
   logic running_r;
   phase_t phase_count_r;
   phase_t phase_now;
-  stamp_t stamp_r;
 
   hitmap_t history_r;
   hitmap_t edges_r;
   hitmap_t tracking_r;
-  hitmap_t near_full_r;
   hitmap_t rise;
   hitmap_t blocked;
   hitmap_t tot_step;
@@ -51,12 +49,10 @@ module sgr_region_front
     if (!i_rst_n) begin
       running_r <= 1'b0;
       phase_count_r <= '0;
-      stamp_r <= '0;
     end else begin
       phase_count_r <= (phase_now == LAST_PHASE) ? LAST_PHASE : phase_now + 1'b1;
       if (i_bx_start) begin
         running_r <= 1'b1;
-        stamp_r   <= i_stamp;
       end
     end
   end
@@ -69,8 +65,17 @@ module sgr_region_front
   assign rise = i_sample & ~history_r & ~i_mask & ~blocked & {REGION_PIXELS{running_r && !i_clear}};
 
   // ToT counting
+  // Counts are compared only on a marker, to keep simulation cheap
   assign tot_step = tracking_r & i_sample & {REGION_PIXELS{i_bx_start}};
-  assign saturate = tot_step & near_full_r;
+
+  always_comb begin
+    saturate = '0;
+    if (i_bx_start) begin
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        saturate[p] = tot_step[p] && (tot_r[p] == NEAR_FULL_TOT);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,20 +96,8 @@ module sgr_region_front
   end
 
   // Per-pixel phase and ToT
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      near_full_r <= '0;
-    end else if (|rise || |tot_step) begin
-      for (int p = 0; p < REGION_PIXELS; p++) begin
-        if (rise[p]) begin
-          near_full_r[p] <= 1'b0;
-        end else if (tot_step[p]) begin
-          near_full_r[p] <= (tot_r[p] + 1'b1 == NEAR_FULL_TOT);
-        end
-      end
-    end
-  end
-
+  // The ToT counts are not reset. A pixel only steps or saturates while it
+  // is tracked, and its edge has loaded the count by then.
   always_ff @(posedge i_clk) begin
     if (|rise || |tot_step) begin
       for (int p = 0; p < REGION_PIXELS; p++) begin
@@ -119,8 +112,10 @@ module sgr_region_front
   end
 
   // Record of the crossing that ends
+  // Marker stamps are consecutive, so the crossing that ends has the marker's
+  // stamp minus one.
   assign o_close = i_bx_start && |edges_r && !i_clear;
-  assign o_close_stamp = stamp_r;
+  assign o_close_stamp = i_stamp - 1'b1;
   assign o_hitmap = edges_r;
   assign o_phase = phase_r;
   assign o_tot = tot_r;

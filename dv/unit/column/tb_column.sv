@@ -32,7 +32,8 @@ module tb_column;
     READY_ALWAYS,
     READY_RANDOM,
     READY_STALLS,
-    READY_NEVER
+    READY_NEVER,
+    READY_SHARE
   } ready_mode_e;
 
   logic clk;
@@ -71,6 +72,8 @@ module tb_column;
   int unsigned record_percent;
   ready_mode_e ready_mode;
   int unsigned stall_left;
+  logic [REGION_ROWS-1:0] hot_rows;
+  bit fifo_full_seen;
 
   // Measurements and bookkeeping
   int unsigned errors;
@@ -141,9 +144,13 @@ module tb_column;
     if (record.hitmap == '0) begin
       record.hitmap = 16'h1;
     end
+    record.phase = '0;
+    record.tot = '0;
     for (int unsigned pixel = 0; pixel < n_pixels; pixel++) begin
-      record.phase[pixel] = PHASE_W'($urandom_range(8));
-      record.tot[pixel] = TOT_W'($urandom());
+      if (record.hitmap[pixel]) begin
+        record.phase[pixel] = PHASE_W'($urandom_range(8));
+        record.tot[pixel] = TOT_W'($urandom());
+      end
     end
     return record;
   endfunction
@@ -167,6 +174,9 @@ module tb_column;
 
     if (clear_guard != 0) begin
       clear_guard--;
+    end
+    if (u_dut.g_column[0].u_column.fifo_count == COL_FIFO_DEPTH) begin
+      fifo_full_seen = 1'b1;
     end
 
     if (trace) begin
@@ -327,6 +337,12 @@ module tb_column;
     case (ready_mode)
       READY_ALWAYS: ready = '1;
       READY_NEVER: ready = '0;
+      // The event builder's share of a full-size matrix, one pop in 96 cycles
+      READY_SHARE: begin
+        for (int unsigned column = 0; column < n_cols; column++) begin
+          ready[column] = ((cycle + column * 7) % 96 == 0);
+        end
+      end
       READY_RANDOM: begin
         for (int unsigned column = 0; column < n_cols; column++) begin
           ready[column] = ($urandom_range(99) < 60);
@@ -392,7 +408,7 @@ module tb_column;
       counts = '0;
       for (int unsigned column = 0; column < n_cols; column++) begin
         for (int unsigned row = 0; row < n_rows; row++) begin
-          if ($urandom_range(99) < percent) begin
+          if ($urandom_range(99) < percent || hot_rows[row]) begin
             col_record_t record;
             record.slot = issued_ptr[SLOT_W-1:0];
             record.col = COL_W'(column);
@@ -565,6 +581,43 @@ module tb_column;
     drain(20000);
   endtask
 
+  // Regions full of matched records: a few rows get a record in twelve
+  // slots in a row, a buffer's worth, while the FIFO drains at the builder's
+  // share of a full-size matrix and credits run out. Later slots keep adding
+  // records elsewhere, and every record must arrive once and in order.
+  task automatic full_region_test();
+    longint unsigned share_limit;
+    drain(20000);
+    hot_rows = '0;
+    hot_rows[0] = 1'b1;
+    hot_rows[REGION_ROWS-1] = 1'b1;
+    hot_rows[$urandom_range(REGION_ROWS - 1)] = 1'b1;
+    ready_mode = READY_SHARE;
+    fifo_full_seen = 1'b0;
+    for (int unsigned i = 0; i < 12; i++) begin
+      @(posedge clk);
+      step(1'b1, 10, 1'b0, 1'b0);
+      run_idle($urandom_range(30, 4));
+    end
+    hot_rows = '0;
+    trigger_permille = 10;
+    record_percent = 3;
+    run_traffic(4000);
+    ready_mode = READY_SHARE;
+    share_limit = cycle + 100000;
+    while (released_ptr != issued_ptr) begin
+      run_idle(1);
+      if (cycle > share_limit) begin
+        fail($sformatf("full regions not read: issued %0d released %0d", issued_ptr,
+                       released_ptr));
+        $fatal(1, "tb_column: hang");
+      end
+    end
+    if (!fifo_full_seen) begin
+      fail("the column FIFO never filled while regions were full");
+    end
+  endtask
+
   initial begin
     int unsigned cycles;
     n_cols = REGION_COLS;
@@ -602,6 +655,7 @@ module tb_column;
     ready_mode = READY_RANDOM;
     trigger_permille = 25;
     record_percent = 101;
+    hot_rows = '0;
 
     // Reset, and a trigger in the first cycle after it
     do_reset(10);
@@ -617,6 +671,7 @@ module tb_column;
 
     burst_test();
     backpressure_test();
+    full_region_test();
 
     // Clear in mid-traffic, and a trigger in the first cycle after it
     trigger_permille = 40;

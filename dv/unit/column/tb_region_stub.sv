@@ -23,7 +23,8 @@ module sgr_region
   output logic                     o_req,
   input  logic                     i_grant,
   output logic                     o_record_valid,
-  output region_record_t           o_record,
+  output logic [REGION_PIXELS-1:0][PHASE_W-1:0] o_record_phase,
+  output logic [REGION_PIXELS-1:0][TOT_W-1:0]   o_record_tot,
   output logic                     o_match,
   output logic                     o_overflow,
   output logic [HITOR_LINES-1:0]   o_hitor,
@@ -38,8 +39,6 @@ module sgr_region
 
   entry_t matched_q[$];
   logic [7:0] req_pipe;
-  logic pulse_pending;
-  stamp_t pulse_stamp;
   logic [PIXCFG_REGION_BITS-1:0] chain;
   int unsigned column;
   int unsigned row;
@@ -57,9 +56,9 @@ module sgr_region
     if (!i_rst_n) begin
       matched_q.delete();
       req_pipe <= '0;
-      pulse_pending <= 1'b0;
       o_record_valid <= 1'b0;
-      o_record <= '0;
+      o_record_phase <= '0;
+      o_record_tot <= '0;
       o_match <= 1'b0;
       o_overflow <= 1'b0;
       o_hitor <= '0;
@@ -92,6 +91,9 @@ module sgr_region
 
       o_match <= 1'b0;
       o_record_valid <= 1'b0;
+      // Record lines carry noise outside the record cycle
+      o_record_phase <= {$urandom(), $urandom()};
+      o_record_tot <= {$urandom(), $urandom()};
       o_overflow <= 1'b0;
       o_hitor <= '0;
 
@@ -101,7 +103,6 @@ module sgr_region
 
       if (i_ctrl.clear) begin
         matched_q.delete();
-        pulse_pending <= 1'b0;
       end else begin
         // Grant pops the head
         if (i_grant) begin
@@ -112,7 +113,16 @@ module sgr_region
           end
           if (matched_q.size() != 0) begin
             o_record_valid <= 1'b1;
-            o_record <= matched_q[0].data;
+            // A pixel without a hit gets a phase code from PHASES up and a random ToT
+            for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+              if (matched_q[0].data.hitmap[pixel]) begin
+                o_record_phase[pixel] <= matched_q[0].data.phase[pixel];
+                o_record_tot[pixel] <= matched_q[0].data.tot[pixel];
+              end else begin
+                o_record_phase[pixel] <= PHASE_W'($urandom_range(15, PHASES));
+                o_record_tot[pixel] <= TOT_W'($urandom());
+              end
+            end
             void'(matched_q.pop_front());
           end
         end
@@ -127,12 +137,11 @@ module sgr_region
           end
         end
 
-        // Overflow and hit-OR, two cycles after the closing marker
-        pulse_pending <= i_ctrl.bx_start;
-        pulse_stamp <= i_ctrl.stamp - 1'b1;
-        if (pulse_pending && script_pulse.exists(region_key(column, row, int'(pulse_stamp)))) begin
-          {o_overflow, o_hitor} <= script_pulse[region_key(column, row, int'(pulse_stamp))];
-          script_pulse.delete(region_key(column, row, int'(pulse_stamp)));
+        // Overflow and hit-OR, one cycle after the closing marker
+        if (i_ctrl.bx_start
+            && script_pulse.exists(region_key(column, row, int'(stamp_t'(i_ctrl.stamp - 1'b1))))) begin
+          {o_overflow, o_hitor} <= script_pulse[region_key(column, row, int'(stamp_t'(i_ctrl.stamp - 1'b1)))];
+          script_pulse.delete(region_key(column, row, int'(stamp_t'(i_ctrl.stamp - 1'b1))));
         end
       end
     end

@@ -24,7 +24,8 @@ module tb_region;
   logic req;
   logic grant;
   logic record_valid;
-  region_record_t record;
+  logic [REGION_PIXELS-1:0][PHASE_W-1:0] record_phase;
+  logic [REGION_PIXELS-1:0][TOT_W-1:0] record_tot;
   logic match;
   logic overflow;
   logic [HITOR_LINES-1:0] hitor;
@@ -46,7 +47,8 @@ module tb_region;
       .o_req         (req),
       .i_grant       (grant),
       .o_record_valid(record_valid),
-      .o_record      (record),
+      .o_record_phase(record_phase),
+      .o_record_tot  (record_tot),
       .o_match       (match),
       .o_overflow    (overflow),
       .o_hitor       (hitor),
@@ -157,8 +159,7 @@ module tb_region;
   bit [HITOR_LINES-1:0] exp_hitor[longint];
 
   // Request history, indexed by cycle modulo 4
-  bit hist_head_valid[4];
-  int hist_head_slot[4];
+  bit hist_slot_matched[4];
   int hist_read_slot[4];
   bit hist_grant[4];
   bit hist_clear[4];
@@ -228,32 +229,35 @@ module tb_region;
     if (record_valid !== exp_record_valid) begin
       fail($sformatf("o_record_valid expected %0b seen %0b", exp_record_valid, record_valid));
     end
+    // A pixel without a hit has a phase code from PHASES up and any ToT
     if (exp_record_valid) begin
-      if (record.hitmap !== exp_record.hitmap) begin
-        fail($sformatf(
-             "record of crossing %0d hitmap expected %h seen %h",
-             exp_record_crossing,
-             exp_record.hitmap,
-             record.hitmap
-             ));
-      end
       for (int p = 0; p < REGION_PIXELS; p++) begin
-        if (record.phase[p] !== PHASE_W'(exp_record.phase[p])) begin
+        if ((record_phase[p] < PHASE_W'(PHASES)) !== exp_record.hitmap[p]) begin
+          fail($sformatf(
+               "record of crossing %0d pixel %0d hit expected %0b, phase code %0d",
+               exp_record_crossing,
+               p,
+               exp_record.hitmap[p],
+               record_phase[p]
+               ));
+        end
+        if (!exp_record.hitmap[p]) continue;
+        if (record_phase[p] !== PHASE_W'(exp_record.phase[p])) begin
           fail($sformatf(
                "record of crossing %0d pixel %0d phase expected %0d seen %0d",
                exp_record_crossing,
                p,
                exp_record.phase[p],
-               record.phase[p]
+               record_phase[p]
                ));
         end
-        if (record.tot[p] !== TOT_W'(exp_record.tot[p])) begin
+        if (record_tot[p] !== TOT_W'(exp_record.tot[p])) begin
           fail($sformatf(
                "record of crossing %0d pixel %0d ToT expected %0d seen %0d",
                exp_record_crossing,
                p,
                exp_record.tot[p],
-               record.tot[p]
+               record_tot[p]
                ));
         end
       end
@@ -265,11 +269,11 @@ module tb_region;
 
     // Request: exact when its inputs were steady for two cycles, never spurious
     if (cyc >= 3 && rst_n) begin
-      want1 = hist_head_valid[h1] && hist_head_slot[h1] == hist_read_slot[h1];
-      want2 = hist_head_valid[h2] && hist_head_slot[h2] == hist_read_slot[h2];
+      want1 = hist_slot_matched[h1];
+      want2 = hist_slot_matched[h2];
       if (hist_rst_n[h1] && hist_rst_n[h2] && !hist_grant[h1] && !hist_grant[h2] &&
-          !hist_clear[h1] && !hist_clear[h2] && hist_head_valid[h1] == hist_head_valid[h2] &&
-          hist_head_slot[h1] == hist_head_slot[h2] && hist_read_slot[h1] == hist_read_slot[h2]) begin
+          !hist_clear[h1] && !hist_clear[h2] && want1 == want2 &&
+          hist_read_slot[h1] == hist_read_slot[h2]) begin
         n_req_checks++;
         if (req !== want1)
           fail($sformatf(
@@ -468,8 +472,11 @@ module tb_region;
     bit next_record_valid = 1'b0;
 
     // State seen by the request register in this cycle
-    hist_head_valid[h] = mlist.size() > 0;
-    hist_head_slot[h] = mlist.size() > 0 ? recs[mlist[0]].slot : -1;
+    // A matched record of the read slot requests, oldest or not
+    hist_slot_matched[h] = 1'b0;
+    foreach (mlist[k]) begin
+      if (recs[mlist[k]].slot == int'(read_slot)) hist_slot_matched[h] = 1'b1;
+    end
     hist_read_slot[h] = int'(read_slot);
     hist_grant[h] = grant;
     hist_clear[h] = ctrl.clear;
@@ -502,12 +509,12 @@ module tb_region;
     // Crossing end: one record of every edge of the crossing
     if (marker) begin
       if (!ctrl.clear && recs.exists(m_crossing) && recs[m_crossing].state == REC_PENDING) begin
-        exp_hitor[cyc+2] = HITOR_LINES'(1) << group;
+        exp_hitor[cyc+1] = HITOR_LINES'(1) << group;
         if (allocated_count() < int'(BUFFER_DEPTH)) begin
           recs[m_crossing].state = REC_UNMATCHED;
         end else begin
           recs.delete(m_crossing);
-          exp_overflow[cyc+2] = 1'b1;
+          exp_overflow[cyc+1] = 1'b1;
         end
       end
       m_crossing = crossing;
