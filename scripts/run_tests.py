@@ -15,7 +15,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Werror-USERERROR", "-Werror-USERFATAL",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--build-jobs", "2",
+    "-CFLAGS", "-O1",
 ]
 
 
@@ -32,7 +32,13 @@ def read_runs(path):
             name, overrides, plusargs = fields[0], fields[1], fields[2:]
             overrides = [] if overrides == "-" else overrides.split(",")
             plusargs = [] if plusargs == ["-"] else plusargs
-            runs.append((name, overrides, plusargs))
+            # timeout=SECONDS among the plusargs is the runner's own, for long runs
+            timeout = None
+            for arg in list(plusargs):
+                if arg.startswith("timeout="):
+                    timeout = int(arg.split("=", 1)[1])
+                    plusargs.remove(arg)
+            runs.append((name, overrides, plusargs, timeout))
     return runs
 
 
@@ -67,13 +73,20 @@ def prepare(suite):
     return result.returncode == 0, log
 
 
-def build(suite, top, filelist, overrides):
+def build(suite, top, filelist, overrides, build_jobs):
     key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", mdir,
-                                             "-f", filelist] + overrides
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["--build-jobs", str(build_jobs), "--top-module", top,
+                                             "-Mdir", mdir, "-f", filelist] + overrides
     start = time.time()
     os.makedirs(mdir, exist_ok=True)
+    # A hierarchical build remakes its top makefile whenever a source is newer,
+    # and Verilator leaves an unchanged makefile with its old time, so a stale
+    # one makes the build call itself without end. It is removed first.
+    stale = os.path.join(mdir, f"V{top}.mk")
+    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides) \
+            and os.path.exists(stale):
+        os.remove(stale)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
     log = os.path.join(BUILD, f"{suite}_{key}.build.log")
     with open(log, "w", encoding="utf-8") as handle:
@@ -124,15 +137,17 @@ def main():
     parser.add_argument("filter", nargs="?", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-jobs", type=int, default=2)
     args = parser.parse_args()
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
-        for name, overrides, plusargs in read_runs(runs_file):
+        for name, overrides, plusargs, timeout in read_runs(runs_file):
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
-            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
+            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs),
+                         timeout or args.timeout))
     if not jobs:
         print("no test matched")
         print("0 passed, 1 failed")
@@ -152,7 +167,7 @@ def main():
         for key in keys:
             ready, log = prepared[key[0]]
             if ready:
-                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]))
+                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
             else:
                 builds[key] = (False, "", log, 0.0)
         for key, future in futures.items():
@@ -165,13 +180,13 @@ def main():
         results = {}
         futures = {}
         for job in jobs:
-            suite, top, filelist, overrides, name, plusargs = job
+            suite, top, filelist, overrides, name, plusargs, timeout = job
             ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
             if not ok:
                 results[job] = (False, 0.0, "build failed")
                 continue
             log = os.path.join(BUILD, f"{suite}.{name}.log")
-            futures[job] = (pool.submit(run, binary, list(plusargs), log, args.timeout), log)
+            futures[job] = (pool.submit(run, binary, list(plusargs), log, timeout), log)
         for job, (future, log) in futures.items():
             passed, seconds = future.result()
             results[job] = (passed, seconds, os.path.relpath(log, ROOT))
