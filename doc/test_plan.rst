@@ -288,17 +288,13 @@ checks the position of service frames only through the counter rotation.
 Calibration and upset tests
 ---------------------------
 
-The calibration tests run in their own testbench, ``tb_calib``, which wires
-``sgr_top`` to the same clock model, command BFM, front-end BFM and lane
-receiver as ``tb_top``. The front-end BFM answers every ``o_inject`` pulse
-with a discriminator pulse of a programmed length, so an injected pixel makes
-an ordinary hit with the crossing and phase of the pulse. Expected events come
-from a small model of the configuration chain and of internal triggers
-(``sgr_calib_model``), written from the specification. It takes the hits the
-front-end BFM drove, the trigger frames the command BFM sent and the internal
-triggers the test expects, and gives every event in trigger order with its
-header and records. Records are compared as a set, because their order in an
-event is free.
+The calibration tests run in ``tb_top`` like the others. The front-end BFM
+answers every ``o_inject`` pulse with a discriminator pulse of a programmed
+length, so an injected pixel makes an ordinary hit with the crossing and phase
+of the pulse. Expected events, replies and injection pulses come from the
+reference model, which predicts the injection auto-triggers and self-triggers
+itself from the frames and hits, and the scoreboard checks them like any other
+event.
 
 A chain access keeps STATUS bit 3 set for up to 512 cycles, so the tests wait
 560 cycles after every PIXCFG_DATA access, load and capture, and every test
