@@ -596,11 +596,13 @@ splits the columns into groups of 8 and looks straight at the column FIFO
 heads (``i_col_valid`` and the slot of ``i_col_record``). In each group a
 round-robin arbiter (``sgr_builder_rr``) picks one column whose head has the
 current slot and raises its ``o_col_ready`` in the next cycle, which is the
-pop. The record is taken in that cycle into a three-entry group FIFO, and a
+pop. The record is taken in that cycle into a two-entry group FIFO, and a
 second round-robin arbiter takes one record per cycle from the group FIFOs.
 The pop is registered, so no combinational path runs out to a column and back
 in one cycle. A group grants only while its FIFO has room for the records
-already on their way, and records beyond 1024 are drained and dropped.
+already on their way, counting the record that the second arbiter takes in
+the same cycle, so two entries keep one record per cycle going. Records
+beyond 1024 are drained and dropped.
 
 A column whose head is being popped shows that same head for one more cycle,
 so a plain arbiter could pop it only every other cycle. We let the arbiter pop

@@ -1,6 +1,6 @@
 // Merge tree of the event builder. In each group of columns a round-robin
 // arbiter looks at the column FIFO heads and sends a registered pop to one
-// column per cycle, and the record is taken into a three-entry group FIFO in
+// column per cycle, and the record is taken into a two-entry group FIFO in
 // the next cycle. A column whose head is being popped can be popped again
 // right away before we see the record behind it, so one column alone still
 // gives one record per cycle. Such a record may belong to a later slot, and
@@ -28,7 +28,7 @@ module sgr_builder_merge
 );
 
   localparam int unsigned GROUPS = (REGION_COLS + GROUP_COLS - 1) / GROUP_COLS;
-  localparam int unsigned GROUP_DEPTH = 3;
+  localparam int unsigned GROUP_DEPTH = 2;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_DEPTH) + 1;
   localparam int unsigned RECORD_BITS = $bits(col_record_t);
 
@@ -68,6 +68,7 @@ module sgr_builder_merge
     logic [WIDTH-1:0] request;
     logic [WIDTH-1:0] grant;
     logic room;
+    logic [GROUP_COUNT_W-1:0] load;
     logic park_match;
     logic speculate_ok;
     logic speculative_r;
@@ -92,8 +93,11 @@ module sgr_builder_merge
     // that head is unseen and can belong to a later slot.
     assign park_match = park_valid_r && (park_record_r.slot == i_slot);
     assign speculate_ok = !park_valid_r;
-    assign room = (fifo_count + GROUP_COUNT_W'(popping != '0) + GROUP_COUNT_W'(unpark_r)) <
-        GROUP_COUNT_W'(GROUP_DEPTH);
+    // Room counts the record the group level takes this cycle, so that a
+    // two-entry FIFO keeps one record per cycle going
+    assign load = fifo_count + GROUP_COUNT_W'(popping != '0) + GROUP_COUNT_W'(unpark_r) -
+        GROUP_COUNT_W'(group_pop[g]);
+    assign room = (load < GROUP_COUNT_W'(GROUP_DEPTH));
 
     always_comb begin
       for (int unsigned k = 0; k < WIDTH; k++) begin
