@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols clean
+.PHONY: all lint test elab mutants symbols synth gate clean
 
 all: lint elab test
 
@@ -54,6 +54,18 @@ elab:
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
+
+# Runs outside CI. BLOCKS=sgr_region,sgr_column limits the run to those blocks.
+BLOCKS ?=
+SYNTH_JOBS ?= 2
+
+synth:
+	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)"
+
+# Runs outside CI: the flat 4 x 4, one-lane netlist from X in Icarus and the
+# exact-hit test on it in Verilator
+gate:
+	dv/gate/run
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

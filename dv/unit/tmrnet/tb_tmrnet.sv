@@ -1,4 +1,4 @@
-// Upset test of the TMR registers on the synthesized sgr_config netlist
+// Upset test of the TMR registers on the ASAP7 netlists of sgr_config
 module tb_tmrnet #(
     parameter bit MERGE = 1'b0
 );
@@ -13,6 +13,7 @@ module tb_tmrnet #(
   localparam int TMR_REGS = 6;
   localparam int COPIES = 3;
   localparam int COUNT_DELAY = 4;
+  localparam int CTRL_INDEX = 1;
   localparam longint WATCHDOG_CYCLES = 100_000;
 
   logic clk;
@@ -191,27 +192,109 @@ module tb_tmrnet #(
     endcase
   endfunction
 
-  task automatic deposit(input int index, input int copy, input int bit_index);
+  // An upset seen at a copy's outputs: the copy wire is forced until the
+  // next clock edge has voted and rewritten it.
+  logic [15:0] force_value;
+
+  task automatic force_copy(input int index, input int copy, input int bit_index);
+    force_value = copy_value(index, copy) ^ (16'd1 << bit_index);
     case ({index[3:0], copy[1:0]})
-      {4'd0, 2'd0}: g_netlist.dut.\u_latency.copy0_r [bit_index] ^= 1'b1;
-      {4'd0, 2'd1}: g_netlist.dut.\u_latency.copy1_r [bit_index] ^= 1'b1;
-      {4'd0, 2'd2}: g_netlist.dut.\u_latency.copy2_r [bit_index] ^= 1'b1;
-      {4'd1, 2'd0}: g_netlist.dut.\u_ctrl.copy0_r [bit_index] ^= 1'b1;
-      {4'd1, 2'd1}: g_netlist.dut.\u_ctrl.copy1_r [bit_index] ^= 1'b1;
-      {4'd1, 2'd2}: g_netlist.dut.\u_ctrl.copy2_r [bit_index] ^= 1'b1;
-      {4'd2, 2'd0}: g_netlist.dut.\u_service_ratio.copy0_r [bit_index] ^= 1'b1;
-      {4'd2, 2'd1}: g_netlist.dut.\u_service_ratio.copy1_r [bit_index] ^= 1'b1;
-      {4'd2, 2'd2}: g_netlist.dut.\u_service_ratio.copy2_r [bit_index] ^= 1'b1;
-      {4'd3, 2'd0}: g_netlist.dut.\u_inj_conf.copy0_r [bit_index] ^= 1'b1;
-      {4'd3, 2'd1}: g_netlist.dut.\u_inj_conf.copy1_r [bit_index] ^= 1'b1;
-      {4'd3, 2'd2}: g_netlist.dut.\u_inj_conf.copy2_r [bit_index] ^= 1'b1;
-      {4'd4, 2'd0}: g_netlist.dut.\u_selftrig.copy0_r [bit_index] ^= 1'b1;
-      {4'd4, 2'd1}: g_netlist.dut.\u_selftrig.copy1_r [bit_index] ^= 1'b1;
-      {4'd4, 2'd2}: g_netlist.dut.\u_selftrig.copy2_r [bit_index] ^= 1'b1;
-      {4'd5, 2'd0}: g_netlist.dut.\u_pixcfg_ctrl.copy0_r [bit_index] ^= 1'b1;
-      {4'd5, 2'd1}: g_netlist.dut.\u_pixcfg_ctrl.copy1_r [bit_index] ^= 1'b1;
-      {4'd5, 2'd2}: g_netlist.dut.\u_pixcfg_ctrl.copy2_r [bit_index] ^= 1'b1;
+      {4'd0, 2'd0}: force g_netlist.dut.\u_latency.copy0_r = force_value[8:0];
+      {4'd0, 2'd1}: force g_netlist.dut.\u_latency.copy1_r = force_value[8:0];
+      {4'd0, 2'd2}: force g_netlist.dut.\u_latency.copy2_r = force_value[8:0];
+      {4'd1, 2'd0}: force g_netlist.dut.\u_ctrl.copy0_r = force_value[4:0];
+      {4'd1, 2'd1}: force g_netlist.dut.\u_ctrl.copy1_r = force_value[4:0];
+      {4'd1, 2'd2}: force g_netlist.dut.\u_ctrl.copy2_r = force_value[4:0];
+      {4'd2, 2'd0}: force g_netlist.dut.\u_service_ratio.copy0_r = force_value;
+      {4'd2, 2'd1}: force g_netlist.dut.\u_service_ratio.copy1_r = force_value;
+      {4'd2, 2'd2}: force g_netlist.dut.\u_service_ratio.copy2_r = force_value;
+      {4'd3, 2'd0}: force g_netlist.dut.\u_inj_conf.copy0_r = force_value[11:0];
+      {4'd3, 2'd1}: force g_netlist.dut.\u_inj_conf.copy1_r = force_value[11:0];
+      {4'd3, 2'd2}: force g_netlist.dut.\u_inj_conf.copy2_r = force_value[11:0];
+      {4'd4, 2'd0}: force g_netlist.dut.\u_selftrig.copy0_r = force_value;
+      {4'd4, 2'd1}: force g_netlist.dut.\u_selftrig.copy1_r = force_value;
+      {4'd4, 2'd2}: force g_netlist.dut.\u_selftrig.copy2_r = force_value;
+      {4'd5, 2'd0}: force g_netlist.dut.\u_pixcfg_ctrl.copy0_r = force_value[7:0];
+      {4'd5, 2'd1}: force g_netlist.dut.\u_pixcfg_ctrl.copy1_r = force_value[7:0];
+      {4'd5, 2'd2}: force g_netlist.dut.\u_pixcfg_ctrl.copy2_r = force_value[7:0];
       default: fail("no such copy");
+    endcase
+  endtask
+
+  task automatic release_copy(input int index, input int copy);
+    case ({index[3:0], copy[1:0]})
+      {4'd0, 2'd0}: release g_netlist.dut.\u_latency.copy0_r ;
+      {4'd0, 2'd1}: release g_netlist.dut.\u_latency.copy1_r ;
+      {4'd0, 2'd2}: release g_netlist.dut.\u_latency.copy2_r ;
+      {4'd1, 2'd0}: release g_netlist.dut.\u_ctrl.copy0_r ;
+      {4'd1, 2'd1}: release g_netlist.dut.\u_ctrl.copy1_r ;
+      {4'd1, 2'd2}: release g_netlist.dut.\u_ctrl.copy2_r ;
+      {4'd2, 2'd0}: release g_netlist.dut.\u_service_ratio.copy0_r ;
+      {4'd2, 2'd1}: release g_netlist.dut.\u_service_ratio.copy1_r ;
+      {4'd2, 2'd2}: release g_netlist.dut.\u_service_ratio.copy2_r ;
+      {4'd3, 2'd0}: release g_netlist.dut.\u_inj_conf.copy0_r ;
+      {4'd3, 2'd1}: release g_netlist.dut.\u_inj_conf.copy1_r ;
+      {4'd3, 2'd2}: release g_netlist.dut.\u_inj_conf.copy2_r ;
+      {4'd4, 2'd0}: release g_netlist.dut.\u_selftrig.copy0_r ;
+      {4'd4, 2'd1}: release g_netlist.dut.\u_selftrig.copy1_r ;
+      {4'd4, 2'd2}: release g_netlist.dut.\u_selftrig.copy2_r ;
+      {4'd5, 2'd0}: release g_netlist.dut.\u_pixcfg_ctrl.copy0_r ;
+      {4'd5, 2'd1}: release g_netlist.dut.\u_pixcfg_ctrl.copy1_r ;
+      {4'd5, 2'd2}: release g_netlist.dut.\u_pixcfg_ctrl.copy2_r ;
+      default: fail("no such copy");
+    endcase
+  endtask
+
+  // An upset of the stored state of a CTRL copy flop. The flop's D pin is
+  // forced over one clock edge, so the flop itself holds the wrong bit and
+  // only the voter's rewrite can clear it.
+  logic flip_bit;
+
+  `define TMRNET_FORCE_D(COPY, BIT) \
+      force g_netlist.dut.\u_ctrl.copy``COPY``_r[BIT]_reg .D = flip_bit;
+  `define TMRNET_RELEASE_D(COPY, BIT) \
+      release g_netlist.dut.\u_ctrl.copy``COPY``_r[BIT]_reg .D;
+
+  task automatic force_ctrl_flop(input int copy, input int bit_index);
+    flip_bit = ~copy_value(CTRL_INDEX, copy)[bit_index];
+    case ({copy[1:0], bit_index[2:0]})
+      {2'd0, 3'd0}: `TMRNET_FORCE_D(0, 0)
+      {2'd0, 3'd1}: `TMRNET_FORCE_D(0, 1)
+      {2'd0, 3'd2}: `TMRNET_FORCE_D(0, 2)
+      {2'd0, 3'd3}: `TMRNET_FORCE_D(0, 3)
+      {2'd0, 3'd4}: `TMRNET_FORCE_D(0, 4)
+      {2'd1, 3'd0}: `TMRNET_FORCE_D(1, 0)
+      {2'd1, 3'd1}: `TMRNET_FORCE_D(1, 1)
+      {2'd1, 3'd2}: `TMRNET_FORCE_D(1, 2)
+      {2'd1, 3'd3}: `TMRNET_FORCE_D(1, 3)
+      {2'd1, 3'd4}: `TMRNET_FORCE_D(1, 4)
+      {2'd2, 3'd0}: `TMRNET_FORCE_D(2, 0)
+      {2'd2, 3'd1}: `TMRNET_FORCE_D(2, 1)
+      {2'd2, 3'd2}: `TMRNET_FORCE_D(2, 2)
+      {2'd2, 3'd3}: `TMRNET_FORCE_D(2, 3)
+      {2'd2, 3'd4}: `TMRNET_FORCE_D(2, 4)
+      default: fail("no such CTRL flop");
+    endcase
+  endtask
+
+  task automatic release_ctrl_flop(input int copy, input int bit_index);
+    case ({copy[1:0], bit_index[2:0]})
+      {2'd0, 3'd0}: `TMRNET_RELEASE_D(0, 0)
+      {2'd0, 3'd1}: `TMRNET_RELEASE_D(0, 1)
+      {2'd0, 3'd2}: `TMRNET_RELEASE_D(0, 2)
+      {2'd0, 3'd3}: `TMRNET_RELEASE_D(0, 3)
+      {2'd0, 3'd4}: `TMRNET_RELEASE_D(0, 4)
+      {2'd1, 3'd0}: `TMRNET_RELEASE_D(1, 0)
+      {2'd1, 3'd1}: `TMRNET_RELEASE_D(1, 1)
+      {2'd1, 3'd2}: `TMRNET_RELEASE_D(1, 2)
+      {2'd1, 3'd3}: `TMRNET_RELEASE_D(1, 3)
+      {2'd1, 3'd4}: `TMRNET_RELEASE_D(1, 4)
+      {2'd2, 3'd0}: `TMRNET_RELEASE_D(2, 0)
+      {2'd2, 3'd1}: `TMRNET_RELEASE_D(2, 1)
+      {2'd2, 3'd2}: `TMRNET_RELEASE_D(2, 2)
+      {2'd2, 3'd3}: `TMRNET_RELEASE_D(2, 3)
+      {2'd2, 3'd4}: `TMRNET_RELEASE_D(2, 4)
+      default: fail("no such CTRL flop");
     endcase
   endtask
 
@@ -280,8 +363,24 @@ module tb_tmrnet #(
     logic [15:0] prior[COPIES];
     for (int other = 0; other < COPIES; other++) prior[other] = copy_value(index, other);
 
-    deposit(index, copy, bit_index);
+    force_copy(index, copy, bit_index);
     #1;
+    check_flip(index, copy, bit_index, prior);
+
+    issue_read(reg_addr[index]);
+    finish_read(reg_addr[index], reg_value[index]);
+    release_copy(index, copy);
+    #1;
+    corrections++;
+    check_copies(index, $sformatf("rewrite of copy %0d bit %0d", copy, bit_index));
+
+    idle(COUNT_DELAY);
+    check_counters();
+  endtask
+
+  // Only the flipped bit of the flipped copy may differ
+  function automatic void check_flip(input int index, input int copy, input int bit_index,
+                                     input logic [15:0] prior[COPIES]);
     for (int other = 0; other < COPIES; other++) begin
       logic [15:0] flipped = prior[other] ^ ((other == copy) ? (16'd1 << bit_index) : 16'd0);
       if (copy_value(index, other) != flipped) begin
@@ -290,11 +389,26 @@ module tb_tmrnet #(
                        copy_value(index, other), flipped));
       end
     end
+  endfunction
 
-    issue_read(reg_addr[index]);
-    finish_read(reg_addr[index], reg_value[index]);
+  // One flip of a CTRL flop's stored bit, voted out and rewritten at the next edge
+  task automatic flip_state(input int copy, input int bit_index);
+    logic [15:0] prior[COPIES];
+    for (int other = 0; other < COPIES; other++) prior[other] = copy_value(CTRL_INDEX, other);
+
+    force_ctrl_flop(copy, bit_index);
+    @(posedge clk);
+    #1;
+    release_ctrl_flop(copy, bit_index);
+    #1;
+    check_flip(CTRL_INDEX, copy, bit_index, prior);
+
+    @(negedge clk);
+    check_flip(CTRL_INDEX, copy, bit_index, prior);
+    issue_read(REG_CTRL);
+    finish_read(REG_CTRL, reg_value[CTRL_INDEX]);
     corrections++;
-    check_copies(index, $sformatf("rewrite of copy %0d bit %0d", copy, bit_index));
+    check_copies(CTRL_INDEX, $sformatf("rewrite of stored copy %0d bit %0d", copy, bit_index));
 
     idle(COUNT_DELAY);
     check_counters();
@@ -304,9 +418,11 @@ module tb_tmrnet #(
   task automatic flip_with_write(input int index, input int copy, input int bit_index,
                                  input logic [15:0] data);
     reg_cmd = '{wr_valid: 1'b1, rd_valid: 1'b0, addr: reg_addr[index], data: data};
-    deposit(index, copy, bit_index);
+    force_copy(index, copy, bit_index);
     @(negedge clk);
     reg_cmd = '0;
+    release_copy(index, copy);
+    #1;
     corrections++;
     reg_value[index] = data & reg_mask[index];
     check_copies(index, "write over a flip");
@@ -348,9 +464,17 @@ module tb_tmrnet #(
       end
     end
 
+    // Stored-state flips of every CTRL flop
+    write_tmr(CTRL_INDEX, $urandom());
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int bit_index = 0; bit_index < reg_width[CTRL_INDEX]; bit_index++) begin
+        flip_state(copy, bit_index);
+      end
+    end
+
     // Write against a flip in the same cycle
     for (int copy = 0; copy < COPIES; copy++) begin
-      flip_with_write(1, copy, $urandom_range(reg_width[1] - 1), $urandom());
+      flip_with_write(CTRL_INDEX, copy, $urandom_range(reg_width[CTRL_INDEX] - 1), $urandom());
     end
 
     read_reg(REG_CNT_TMR_CORRECTIONS, 16'(corrections));

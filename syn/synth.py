@@ -1,0 +1,369 @@
+#!/usr/bin/env python3
+"""Synthesize and time the blocks of syn/blocks on ASAP7 and write the summary table."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+BOUNDARY_DELAY_PS = 150
+REGIONS = 96 * 80
+COLUMNS = 96
+
+
+class FlowError(Exception):
+    pass
+
+
+def read_blocks(path):
+    blocks = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 4 or fields[3] not in ("chip", "cost"):
+            raise FlowError(f"{path}: cannot parse '{line}'")
+        name, params, boxes, use = fields
+        blocks[name] = {
+            "params": params,
+            "boxes": [] if boxes == "-" else boxes.split(","),
+            "use": use,
+        }
+    return blocks
+
+
+def flow_environment():
+    if not os.environ.get("FLOW_HOME"):
+        raise FlowError("FLOW_HOME is not set")
+    return dict(os.environ, SYN_BOUNDARY_DELAY=str(BOUNDARY_DELAY_PS))
+
+
+def run_tool(command, env, log, what):
+    with open(log, "w") as log_file:
+        result = subprocess.run(command, env=env, stdout=log_file, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL)
+    if result.returncode != 0:
+        raise FlowError(f"{what} failed (exit {result.returncode}), see {log}")
+
+
+def synthesize(name, block, env, out_root):
+    out = out_root / name
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in ("netlist.v", "stat.txt", "paths.txt", "timing.rpt", "model.lib"):
+        (out / stale).unlink(missing_ok=True)
+    block_env = dict(env, SYN_TOP=name, SYN_PARAMS=block["params"],
+                     SYN_BOXES=",".join(block["boxes"]) or "-", SYN_OUT=str(out))
+    start = time.monotonic()
+    run_tool(["yosys", "-q", "-l", str(out / "yosys.log"), "-c", "syn/synth_block.tcl"],
+             block_env, out / "yosys.out", f"yosys {name}")
+    return time.monotonic() - start
+
+
+BOX_INSTANCE = re.compile(r"^  (\w+) #\(\n((?:    \.\w+\([^)]*\),?\n)*)  \) ", re.MULTILINE)
+BOX_PARAMETER = re.compile(r"\.(\w+)\(32'b([01]+)\)")
+
+# Buses that a block only passes between its ports and its kept children.
+# The matrix carries 245,760 discriminator and injection bits this way, and
+# OpenSTA stalls on that many ports, so they are left out of its timing run.
+# The column's own run times both buses at its ports.
+PASS_THROUGH = {"sgr_matrix": ("i_disc", "o_inject")}
+
+
+def sta_netlist(out, name, blocks):
+    """Write the netlist OpenSTA reads: kept children checked and without
+    parameters, pass-through buses left out."""
+    boxes = blocks[name]["boxes"]
+
+    def check(match):
+        module = match.group(1)
+        if module not in boxes:
+            raise FlowError(f"{name}: unexpected parameterized instance of {module}")
+        values = {key: int(bits, 2) for key, bits in BOX_PARAMETER.findall(match.group(2))}
+        for param in blocks[module]["params"].split(","):
+            key, value = param.split("=")
+            if values.get(key) != int(value):
+                raise FlowError(f"{name}: {module} instance has {key}={values.get(key)}, "
+                                f"but its block is synthesized with {param}")
+        return f"  {module} "
+
+    text = BOX_INSTANCE.sub(check, (out / "netlist.v").read_text())
+    for bus in PASS_THROUGH.get(name, ()):
+        text, removed = re.subn(rf"^\s+(input|output|wire) \[\d+:0\] {bus};\n|"
+                                rf"^\s+\.{bus}\({bus}\[\d+:\d+\]\),?\n", "", text,
+                                flags=re.MULTILINE)
+        text, header = re.subn(rf"(^module {name}\(.*), {bus}\b", r"\1", text,
+                               count=1, flags=re.MULTILINE)
+        if removed == 0 or header != 1:
+            raise FlowError(f"{name}: pass-through bus {bus} not found in the netlist")
+    (out / "sta_netlist.v").write_text(text)
+
+
+UNTIMED_LINE = re.compile(r"^Warning: There (?:are|is) (\d+) unconstrained endpoints?\.$")
+UNTIMED_PIN = re.compile(r"^  \S+$")
+
+
+def time_block(name, block, env, out_root):
+    out = out_root / name
+    models = []
+    for box in block["boxes"]:
+        model = out_root / box / "model.lib"
+        if not model.is_file():
+            raise FlowError(f"{name}: no timing model of {box}")
+        models.append(str(model))
+    block_env = dict(env, SYN_TOP=name, SYN_OUT=str(out), SYN_MODELS=" ".join(models))
+    start = time.monotonic()
+    run_tool(["sta", "-no_init", "-no_splash", "-exit", "syn/sta_block.tcl"], block_env,
+             out / "sta.log", f"sta {name}")
+    # Endpoints with no constraint, less the pins of the buses left out
+    untimed = 0
+    for line in (out / "sta.log").read_text().splitlines():
+        match = UNTIMED_PIN.match(line)
+        if match:
+            if not any(f"/{bus}[" in line for bus in PASS_THROUGH.get(name, ())):
+                untimed += 1
+        elif not UNTIMED_LINE.match(line):
+            raise FlowError(f"sta {name}: {line}")
+    return time.monotonic() - start, untimed
+
+
+STAT_CELLS = re.compile(r"^\s+(\d+)\s+(\S+)\s+cells$")
+STAT_CELL = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
+STAT_AREA = re.compile(r"^\s+Chip area for module '\\(\S+)': ([0-9.]+)$")
+STAT_OTHER = re.compile(
+    r"^(|Found gzip magic in file .*|\d+\. Printing statistics\.|=== \S+ ===|\s+[+|].*|"
+    r"\s+\d+\s+-\s+(wires|wire bits|public wires|public wire bits|ports|port bits|memories|"
+    r"memory bits|processes)|\s+Area for cell type \\\S+ is unknown!|"
+    r"\s+of which used for sequential elements: .*)$")
+PATH_LINE = re.compile(r"^path (-?[0-9.]+) (\d+) (\S+) (\S+)$")
+FLOP_LINE = re.compile(r"^\s+DFF\S+\s+(\S+)\s+\($")
+FLOP_NAME = re.compile(r"^\\(\S+?)(\[[^ ]*\])?_reg$")
+PERIOD_LINE = re.compile(r"^period (\d+)$")
+
+
+def parse_stat(path, name, boxes):
+    cells = area = None
+    flops = box_cells = 0
+    in_cells = False
+    for line in path.read_text().splitlines():
+        match = STAT_CELLS.match(line)
+        if match:
+            cells = int(match.group(1))
+            in_cells = True
+            continue
+        match = STAT_AREA.match(line)
+        if match and match.group(1) == name:
+            area = float(match.group(2))
+            continue
+        match = STAT_CELL.match(line)
+        if in_cells and match:
+            count, cell = int(match.group(1)), match.group(3)
+            if cell in boxes:
+                box_cells += count
+            elif cell.startswith("DFF"):
+                flops += count
+            continue
+        in_cells = False
+        if not STAT_OTHER.match(line):
+            raise FlowError(f"{path}: cannot parse '{line}'")
+    if cells is None or area is None:
+        raise FlowError(f"{path}: no cell count or area for {name}")
+    return {"cells": cells - box_cells, "flops": flops, "area": area}
+
+
+def parse_paths(path):
+    period = None
+    paths = []
+    for line in path.read_text().splitlines():
+        match = PERIOD_LINE.match(line)
+        if match and period is None:
+            period = int(match.group(1))
+            continue
+        match = PATH_LINE.match(line)
+        if not match:
+            raise FlowError(f"{path}: cannot parse '{line}'")
+        paths.append({
+            "slack": float(match.group(1)),
+            "depth": int(match.group(2)),
+            "start": match.group(3),
+            "end": match.group(4),
+        })
+    if period is None or not paths:
+        raise FlowError(f"{path}: no clock period or no timing paths")
+    return period, paths
+
+
+def flop_groups(netlist):
+    """Flops of a netlist by register, named after the register they implement."""
+    groups = {}
+    for line in netlist.read_text().splitlines():
+        match = FLOP_LINE.match(line)
+        if not match:
+            continue
+        name = FLOP_NAME.match(match.group(1))
+        register = name.group(1) if name else "(unnamed)"
+        groups[register] = groups.get(register, 0) + 1
+    return groups
+
+
+def cost_review(results, out_root):
+    lines = []
+    if "sgr_region" in results:
+        groups = flop_groups(out_root / "sgr_region" / "netlist.v")
+        storage = {name: count for name, count in groups.items() if name.endswith("_mem")}
+        lines += ["", "## Region flops", "",
+                  f"{sum(groups.values())} flops per region, of which {sum(storage.values())} "
+                  f"hold the buffer entries (the _mem arrays).", "",
+                  "| Register | Flops |", "|---|---:|"]
+        for name, count in sorted(groups.items(), key=lambda item: -item[1])[:12]:
+            lines.append(f"| {name} | {count} |")
+    if "sgr_event_builder" in results and "sgr_fifo" in results:
+        groups = flop_groups(out_root / "sgr_event_builder" / "netlist.v")
+        buffer_flops = sum(count for name, count in groups.items()
+                           if re.match(r"u_merge\.g_column\[\d+\]\.u_buffer\.", name))
+        column_flops = sum(count for name, count in groups.items()
+                           if re.match(r"u_merge\.g_column\[\d+\]\.", name))
+        fifo = results["sgr_fifo"]
+        builder = results["sgr_event_builder"]
+        lines += ["", "## Event builder column buffers", "",
+                  "| Item | Cells | Flops | Area |", "|---|---:|---:|---:|",
+                  f"| One two-entry buffer, on its own | {fifo['cells']} | {fifo['flops']} | "
+                  f"{fifo['area']:.1f} |",
+                  f"| {COLUMNS} buffers, on their own | {fifo['cells'] * COLUMNS} | "
+                  f"{fifo['flops'] * COLUMNS} | {fifo['area'] * COLUMNS:.1f} |",
+                  f"| Buffer flops in the event builder | | {buffer_flops} | |",
+                  f"| All per-column flops in the event builder | | {column_flops} | |",
+                  f"| Whole event builder | {builder['cells']} | {builder['flops']} | "
+                  f"{builder['area']:.1f} |"]
+    return lines
+
+
+def write_report(blocks, results, out_root, complete, period, cores, wall):
+    lines = [
+        "# Synthesis at the slow corner",
+        "",
+        f"ASAP7 RVT, SS corner NLDM libraries, clock {period} ps, "
+        f"boundary delay {BOUNDARY_DELAY_PS} ps. Area in square micrometres. "
+        f"Measured by make synth in {wall / 60:.1f} minutes with {cores} parallel jobs.",
+        "",
+        "| Block | Cells | Flops | Area | Worst slack (ps) | Depth | Worst path start | Worst path end "
+        "| Untimed |",
+        "|---|---:|---:|---:|---:|---:|---|---|---:|",
+    ]
+    for name, result in results.items():
+        worst = result["paths"][0]
+        lines.append(f"| {name} | {result['cells']} | {result['flops']} | {result['area']:.1f} | "
+                     f"{worst['slack']:.0f} | {worst['depth']} | {worst['start']} | {worst['end']} | "
+                     f"{result['untimed']} |")
+
+    if complete:
+        periphery = [name for name in results if name not in ("sgr_region", "sgr_column")
+                     and blocks[name]["use"] == "chip"]
+        total = {}
+        for key in ("cells", "flops", "area"):
+            total[key] = (results["sgr_region"][key] * REGIONS +
+                          results["sgr_column"][key] * COLUMNS +
+                          sum(results[name][key] for name in periphery))
+        lines += [
+            "",
+            f"Chip estimate (region x {REGIONS}, column x {COLUMNS}, periphery and matrix "
+            f"once): {total['cells']:,} cells, {total['flops']:,} flops, "
+            f"{total['area'] / 1e6:.2f} mm2.",
+        ]
+
+    lines += cost_review(results, out_root)
+
+    failing = {name: result for name, result in results.items()
+               if result["paths"][0]["slack"] < 0}
+    for name, result in failing.items():
+        lines += ["", f"## {name} failing paths", "",
+                  "| Slack (ps) | Depth | Start | End |", "|---:|---:|---|---|"]
+        for path in result["paths"]:
+            if path["slack"] < 0:
+                lines.append(f"| {path['slack']:.0f} | {path['depth']} | {path['start']} | "
+                             f"{path['end']} |")
+    text = "\n".join(lines) + "\n"
+    (out_root / "report.md").write_text(text)
+    print(text, end="")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--blocks", default="", help="comma-separated blocks, default all")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", default="build/synth")
+    parser.add_argument("--reuse", action="store_true",
+                        help="time the netlists of an earlier run instead of synthesizing")
+    parser.add_argument("--netlist", metavar="TOP",
+                        help="only write the flat netlist of TOP, for simulation")
+    parser.add_argument("--params", default="-", help="parameters of the --netlist top")
+    parser.add_argument("--name", help="module name of the --netlist netlist")
+    args = parser.parse_args()
+
+    if args.netlist:
+        try:
+            env = flow_environment()
+            if args.name:
+                env["SYN_NETLIST_NAME"] = args.name
+            seconds = synthesize(args.netlist, {"params": args.params, "boxes": [], "use": "chip"}, env,
+                                 Path(args.out))
+        except FlowError as error:
+            print(f"synth.py: {error}", file=sys.stderr)
+            return 1
+        print(f"synth {args.netlist}: {seconds:.0f} s")
+        return 0
+
+    start = time.monotonic()
+    out_root = Path(args.out)
+    try:
+        blocks = read_blocks(Path("syn/blocks"))
+        env = flow_environment()
+        selected = [name for name in args.blocks.split(",") if name] or list(blocks)
+        for name in selected:
+            if name not in blocks:
+                raise FlowError(f"unknown block {name}")
+
+        # A kept child needs its timing model, so run it first if it has none
+        order = []
+
+        def add(name):
+            for box in blocks[name]["boxes"]:
+                if box not in order and (box in selected or
+                                         not (out_root / box / "model.lib").is_file()):
+                    add(box)
+            if name not in order:
+                order.append(name)
+
+        for name in selected:
+            add(name)
+
+        if not args.reuse:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+                jobs = {name: pool.submit(synthesize, name, blocks[name], env, out_root)
+                        for name in order}
+                for name in order:
+                    print(f"synth {name}: {jobs[name].result():.0f} s", flush=True)
+
+        results = {}
+        for name in order:
+            sta_netlist(out_root / name, name, blocks)
+            seconds, untimed = time_block(name, blocks[name], env, out_root)
+            print(f"sta {name}: {seconds:.0f} s", flush=True)
+            result = parse_stat(out_root / name / "stat.txt", name, blocks[name]["boxes"])
+            period, result["paths"] = parse_paths(out_root / name / "paths.txt")
+            result["untimed"] = untimed
+            results[name] = result
+
+        write_report(blocks, results, out_root, set(blocks) <= set(results), period, args.jobs,
+                     time.monotonic() - start)
+    except FlowError as error:
+        print(f"make synth: {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
