@@ -105,7 +105,9 @@ def check_faults(args):
     with open(os.path.join(FORMAL, "faults.tsv"), encoding="utf-8") as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
-                rows.append(line.rstrip("\n").split("\t"))
+                row = line.rstrip("\n").split("\t")
+                if not args.filter or re.search(args.filter, row[0]):
+                    rows.append(row)
     caught = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(planted, n, row[0], row[1], row[2], row[3], args.timeout)

@@ -8,6 +8,7 @@ module sgr_formal_ttc
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic                  i_run,
+    input logic                  i_strobe_error,
     input logic                  i_locked,
     input logic                  i_frame_valid,
     input frame_cmd_t            i_frame,
@@ -41,6 +42,7 @@ module sgr_formal_ttc
   logic frame_seen_r;
   bx_t frame_bx_r;
   slot_t release_slot_r;
+  slot_t release_slot;
   logic [SLOT_PTR_W:0] delivered_r;
   logic clear_r;
 
@@ -49,7 +51,11 @@ module sgr_formal_ttc
   event_entry_t event_entry;
   logic clear;
 
-  // Crossing timing: nine cycles per crossing from a count that starts anywhere
+  // Crossing timing from a count that starts anywhere. A crossing is nine
+  // cycles unless a strobe error starts the next one early, which the
+  // specification allows. Trigger selections become younger than V only 33
+  // crossings after the start, so short crossings bring data events inside
+  // the proof depth.
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     if (!i_rst_n) begin
@@ -60,7 +66,7 @@ module sgr_formal_ttc
       if (!timing.running) begin
         timing.bx_start <= 1'b1;
         timing.phase <= '0;
-      end else if (timing.phase == phase_t'(LAST_PHASE)) begin
+      end else if (timing.phase == phase_t'(LAST_PHASE) || i_strobe_error) begin
         timing.bx_start <= 1'b1;
         timing.phase <= '0;
         timing.bx <= timing.bx + 1'b1;
@@ -149,9 +155,20 @@ module sgr_formal_ttc
     !i_frame_valid || (32'(i_frame.trig_pattern != '0 || i_frame.bcr) + 32'(i_frame.ecr)
         + 32'(i_frame.clear) + 32'(i_frame.inject) <= 1));
 
+`ifdef SLOT_RING
+  // The ring proof lets the builder return the oldest slot in use at any
+  // time, which covers every order in which it really returns them
+  assign release_slot = u_ttc.release_ptr_r[SLOT_W-1:0];
+
+  m_release :
+  assume property (@(posedge i_clk) !i_slot_release_valid || u_ttc.slots_in_use != '0);
+`else
   // The builder returns the slots of data events it has taken, in order
+  assign release_slot = release_slot_r;
+
   m_release :
   assume property (@(posedge i_clk) !i_slot_release_valid || delivered_r != '0);
+`endif
 
   function automatic logic is_before(input bx_t crossing, input bx_t reference);
     bx_t diff;
@@ -186,7 +203,7 @@ module sgr_formal_ttc
       .o_event             (event_entry),
       .i_event_ready       (i_event_ready),
       .i_slot_release_valid(i_slot_release_valid),
-      .i_slot_release      (release_slot_r),
+      .i_slot_release      (release_slot),
       .o_cnt_trigger       (),
       .o_cnt_dropped       (),
       .o_cnt_lost          (),

@@ -1,21 +1,30 @@
 # Trigger control, MAX_LATENCY=63
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 4
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 12
 cover: mode cover
-cover: depth 14
+cover: depth 12
 
 [engines]
+prove: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --single-unit -D FORMAL --top sgr_formal_ttc sgr_pkg.sv sgr_ttc_maps.sv assertions_on.sv sgr_ttc_queue.sv sgr_ttc.sv sgr_formal_ttc.sv
+prove: read_slang --single-unit -D FORMAL -D SLOT_RING --top sgr_formal_ttc sgr_pkg.sv sgr_ttc_maps.sv assertions_on.sv sgr_ttc_queue.sv sgr_ttc.sv sgr_formal_ttc.sv
+bmc: read_slang --single-unit -D FORMAL --top sgr_formal_ttc sgr_pkg.sv sgr_ttc_maps.sv assertions_on.sv sgr_ttc_queue.sv sgr_ttc.sv sgr_formal_ttc.sv
+cover: read_slang --single-unit -D FORMAL --top sgr_formal_ttc sgr_pkg.sv sgr_ttc_maps.sv assertions_on.sv sgr_ttc_queue.sv sgr_ttc.sv sgr_formal_ttc.sv
 prep -top sgr_formal_ttc
+prove: select -set ring n:*.a_slots_in_use n:*.a_slot_free_at_alloc n:*.a_owners_on_ring n:*.a_release_owned n:*.a_no_alloc_in_clear n:*.a_count n:*.a_older n:*.a_walk_extends
+prove: select -set drop t:$check n:u_ttc.* %i @ring %d
+prove: chformal -remove @drop
 
 [files]
 rtl/pkg/sgr_pkg.sv

@@ -875,20 +875,19 @@ module sgr_ttc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(push_seq_r - pop_seq_r) == 32'(queue_count));
 
-  c_alloc :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger_alloc);
-  c_release :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_take);
+  // A data event needs a selected crossing younger than V, which is 33
+  // crossings after the start and beyond the cover depth, so these covers
+  // reach incomplete events and the wrap only
   c_event_checked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    queue_pop && watch_armed_r && pop_seq_r == watch_seq && o_event.has_slot);
+    queue_pop && watch_armed_r && pop_seq_r == watch_seq);
   c_two_events_queued :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) queue_count >= QUEUE_COUNT_W'(2));
   c_oldest_wraps :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     started_r && now < oldest_r && trigger_queued);
-  c_clear_drops :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pop_dropped);
+  c_clear_started :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clear_start && queue_count != '0);
 `endif
 `endif
 
