@@ -8,6 +8,8 @@ int unsigned epoch_first_service = 0;
 int unsigned epoch_first_frame = 0;
 int unsigned epoch_first_hit = 0;
 int unsigned epoch_first_slip = 0;
+int unsigned epoch_first_inject = 0;
+longint unsigned upset_cycles[$];
 bit check_counter_rotation = 1;
 
 sgr_ref_model model = new(REGION_COLS, REGION_ROWS, BUFFER_DEPTH, N_LANES, MAX_LATENCY);
@@ -39,6 +41,8 @@ task automatic chip_reset(int unsigned cycles = 8);
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
+  epoch_first_inject = inject_log.size();
+  upset_cycles.delete();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   u_rx.region_cols = REGION_COLS;
@@ -110,7 +114,7 @@ function automatic int unsigned random_length();
 endfunction
 
 // Hits, frames and received events of this epoch into the model and scoreboard
-task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 64'hFFFF_FFFF_FFFF_FFFF);
+task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = NEVER, bit with_replies = 1);
   tb_event_t got[$];
   tb_service_t services[$];
   longint unsigned header_cycles[$];
@@ -134,7 +138,7 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = 6
   foreach (model.errors[n]) $fatal(1, "FAIL [%s seed %0d] model: %s", setup, seed, model.errors[n]);
   board = new(setup, seed);
   board.check_events(model.events, got, prefix_only);
-  if (!prefix_only) board.check_replies(model.replies, services);
+  if (!prefix_only && with_replies) board.check_replies(model.replies, services);
   if (!prefix_only && check_counter_rotation) board.check_rotation(services);
   board.summary();
 endtask
@@ -145,10 +149,11 @@ task automatic load_model();
   for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) model.add_frame(u_cmd.log[n]);
   for (int n = epoch_first_slip; n < u_cmd.slip_crossings.size(); n++)
     model.add_slip_nibble(u_cmd.slip_crossings[n], u_cmd.slip_values[n], u_cmd.slip_cycles[n]);
+  foreach (upset_cycles[n]) model.add_upset(upset_cycles[n]);
 endtask
 
 // Wait until every expected event and reply has arrived, then a little longer
-task automatic drain(int unsigned timeout_cycles = 200000);
+task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1);
   longint unsigned header_cycles[$];
   longint unsigned start = cycle;
   u_cmd.wait_idle();
@@ -158,7 +163,9 @@ task automatic drain(int unsigned timeout_cycles = 200000);
     load_model();
     model.compute(header_cycles);
     for (int n = epoch_first_service; n < u_rx.services.size(); n++) if (u_rx.services[n].is_reply) replies++;
-    if (u_rx.events.size() - epoch_first_event >= model.events.size() && replies >= model.replies.size()) break;
+    if (u_rx.events.size() - epoch_first_event >= model.events.size() &&
+        (replies >= model.replies.size() || !wait_replies))
+      break;
     if (cycle - start > timeout_cycles)
       $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d",
              setup, seed, cycle, model.events.size(), model.replies.size(), u_rx.events.size() - epoch_first_event,
@@ -479,6 +486,8 @@ task automatic test_reset();
   epoch_first_frame = u_cmd.log.size();
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
+  epoch_first_inject = inject_log.size();
+  upset_cycles.delete();
   while (crossing < 0) tick();
   epoch_crossing0_cycle = cycle - phase;
   first_event = epoch_first_event;
@@ -761,43 +770,27 @@ task automatic start_after_quiet(int unsigned latency);
   wait_crossing(start + 300 + latency + 20);
 endtask
 
-// In PRBS mode the framer's input FIFO takes exactly 8 event words, counted
-// at the observation point. An event of this test is a header and at most one
-// record in one data word, so the events that entered the framer whole are
-// known, and their slots and queue entries are free. The event builder can
-// also finish events that have not reached the framer, which the
-// specification leaves open, so both numbers are read from the stream and
-// may reach 64 + 8 and 32 + 8.
-localparam int unsigned FRAMER_FIFO_WORDS = 8;
-
-task automatic measure_prbs_capacity(int unsigned prbs_words);
-  int unsigned whole = 0;
-  int unsigned words = 0;
+// In PRBS mode the event builder takes no event, so no event word reaches
+// the framer, exactly 64 events queue and exactly 32 of them hold slots. The
+// stream after PRBS mode shows both numbers, the last queued event with the
+// lost flag.
+task automatic check_prbs_capacity(int unsigned prbs_words);
   int unsigned queued = 0;
   int unsigned data = 0;
   bit seen_lost = 0;
   for (int n = epoch_first_event; n < u_rx.events.size() && !seen_lost; n++) begin
-    if (u_rx.events[n].record_count > 1)
-      $fatal(1, "FAIL [%s seed %0d]: test setup: event %0d in PRBS mode has %0d records", setup, seed,
-             n - epoch_first_event, u_rx.events[n].record_count);
-    words += 1 + u_rx.events[n].record_count;
-    if (words <= prbs_words) whole++;
     queued++;
     if (!u_rx.events[n].dropped && !u_rx.events[n].incomplete) data++;
     seen_lost = u_rx.events[n].lost;
   end
-  $display("queue_full: %0d words and %0d whole events entered the framer in PRBS mode, %0d events queued, %0d with data",
-           prbs_words, whole, queued, data);
-  if (prbs_words != FRAMER_FIFO_WORDS)
-    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d event words to enter the framer in PRBS mode, seen %0d",
-           setup, seed, cycle, FRAMER_FIFO_WORDS, prbs_words);
-  if (!seen_lost || queued < EVENT_QUEUE_DEPTH + whole || queued > EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS ||
-      data < SLOTS + whole || data > SLOTS + FRAMER_FIFO_WORDS)
-    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d to %0d events queued and %0d to %0d with data in PRBS mode, the last with the lost flag, seen %0d queued (lost flag %0d) and %0d with data",
-           setup, seed, cycle, EVENT_QUEUE_DEPTH + whole, EVENT_QUEUE_DEPTH + FRAMER_FIFO_WORDS, SLOTS + whole,
-           SLOTS + FRAMER_FIFO_WORDS, queued, seen_lost, data);
-  model.queue_capacity = queued;
-  model.slot_capacity = data;
+  $display("queue_full: %0d event words entered the framer in PRBS mode, %0d events queued, %0d with data",
+           prbs_words, queued, data);
+  if (prbs_words != 0)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected no event word to enter the framer in PRBS mode, seen %0d",
+           setup, seed, cycle, prbs_words);
+  if (!seen_lost || queued != EVENT_QUEUE_DEPTH || data != SLOTS)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events queued in PRBS mode, the last with the lost flag, and %0d with data, seen %0d queued (lost flag %0d) and %0d with data",
+           setup, seed, cycle, EVENT_QUEUE_DEPTH, SLOTS, queued, seen_lost, data);
 endtask
 
 // PRBS mode holds every event back until the queue overflows
@@ -847,11 +840,11 @@ task automatic test_queue_full();
   start_after_quiet(latency);
   read_counters();
   drain();
-  measure_prbs_capacity(prbs_words);
+  check_prbs_capacity(prbs_words);
   check_epoch();
-  expect_model(model.lost_cycles.size() == triggers - model.queue_capacity, $sformatf("model lost %0d triggers, expected %0d",
-                                                                     model.lost_cycles.size(),
-                                                                     triggers - model.queue_capacity));
+  expect_model(model.lost_cycles.size() == triggers - EVENT_QUEUE_DEPTH,
+               $sformatf("model lost %0d triggers, expected %0d", model.lost_cycles.size(),
+                         triggers - EVENT_QUEUE_DEPTH));
   check_link_clean();
 endtask
 
@@ -899,6 +892,13 @@ task automatic run_test(string name);
     "latency_change": test_latency_change();
     "queue_full": test_queue_full();
     "stamp_wrap": test_stamp_wrap();
+    "rate": test_rate();
+    "column_burst": test_column_burst();
+    "pixcfg": test_pixcfg();
+    "inject_sweep": test_inject_sweep();
+    "selftrig": test_selftrig();
+    "upsets": test_upsets();
+    "monitoring": test_monitoring();
     default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
   endcase
 endtask
