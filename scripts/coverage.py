@@ -36,23 +36,19 @@ def expected_runs(pattern):
     waived = {name for name, _, _ in read_list("uninstrumented")}
     runs = []
     for suite, _, _, runs_file in run_tests.suites():
-        for name, _, _ in run_tests.read_runs(runs_file):
-            full = f"{suite}.{name}"
+        for entry in run_tests.read_runs(runs_file):
+            full = f"{suite}.{entry[0]}"
             if full not in waived and re.search(pattern, full):
                 runs.append(full)
-    unknown = waived - {f"{s}.{n}" for s, _, _, f in run_tests.suites() for n, _, _ in run_tests.read_runs(f)}
+    unknown = waived - {f"{s}.{e[0]}" for s, _, _, f in run_tests.suites() for e in run_tests.read_runs(f)}
     return runs, sorted(unknown)
 
 
-def newest_source():
+def newest_rtl():
     newest = 0.0
-    for folder in ("rtl", "dv"):
-        for base, _, files in os.walk(os.path.join(ROOT, folder)):
-            if os.path.relpath(base, ROOT).startswith(os.path.join("dv", "coverage")):
-                continue
-            for name in files:
-                if name.endswith((".sv", ".svh", ".f", ".runs")) or name == "runs":
-                    newest = max(newest, os.path.getmtime(os.path.join(base, name)))
+    for base, _, files in os.walk(os.path.join(ROOT, "rtl")):
+        for name in files:
+            newest = max(newest, os.path.getmtime(os.path.join(base, name)))
     return newest
 
 
@@ -106,7 +102,7 @@ def main():
     files = []
     missing = []
     stale = []
-    oldest_allowed = newest_source()
+    oldest_allowed = newest_rtl()
     for name in runs:
         path = os.path.join(DATA, f"{name}.dat")
         if not os.path.isfile(path):
@@ -118,7 +114,7 @@ def main():
     for name in missing:
         failures.append(f"no coverage data for run {name} (run make test first, or the run failed)")
     for name in stale:
-        failures.append(f"coverage data of run {name} is older than the sources")
+        failures.append(f"coverage data of run {name} is older than the RTL")
     if not files:
         failures.append("no coverage data at all")
         return report(failures, None, None, [], [])

@@ -5,6 +5,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -121,18 +122,20 @@ def known_failures():
     return known
 
 
-def coverage_waived():
-    """Runs that dv/coverage/uninstrumented leaves without coverage instrumentation."""
-    path = os.path.join(ROOT, "dv", "coverage", "uninstrumented")
-    waived = set()
-    if os.path.isfile(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    waived.add(line.split()[0])
+def instrument(job):
+    """Coverage build and data file for a job, unless dv/coverage/uninstrumented lists its run."""
+    suite, overrides, name, plusargs = job[0], job[3], job[4], job[5]
+    full = f"{suite}.{name}"
+    with open(os.path.join(ROOT, "dv", "coverage", "uninstrumented"), encoding="utf-8") as handle:
+        waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    if full in waived:
+        return job
+    data = os.path.join(COVERAGE_DATA, f"{full}.dat")
     os.makedirs(COVERAGE_DATA, exist_ok=True)
-    return waived
+    if os.path.exists(data):
+        os.remove(data)
+    return job[:3] + (overrides + tuple(COVERAGE_FLAGS), name,
+                      plusargs + (f"+verilator+coverage+file+{data}",)) + job[6:]
 
 
 def main():
@@ -143,7 +146,6 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
-    uninstrumented = coverage_waived() if args.coverage else set()
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
@@ -151,17 +153,16 @@ def main():
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
-            if args.coverage and full not in uninstrumented:
-                data = os.path.join(COVERAGE_DATA, f"{full}.dat")
-                if os.path.exists(data):
-                    os.remove(data)
-                overrides = overrides + COVERAGE_FLAGS
-                plusargs = plusargs + [f"+verilator+coverage+file+{data}"]
             jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
     if not jobs:
         print("no test matched")
         print("0 passed, 1 failed")
         return 1
+    if args.coverage:
+        # A whole regression starts from no data, so make coverage sees only this one
+        if not args.filter and os.path.isdir(COVERAGE_DATA):
+            shutil.rmtree(COVERAGE_DATA)
+        jobs = [instrument(job) for job in jobs]
 
     prepared = {}
     for suite in sorted({j[0] for j in jobs}):
