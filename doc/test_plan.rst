@@ -289,3 +289,75 @@ and per cycle, and does not say how two registers in one cycle count.
 The lane receiver numbers the logical frames it decodes, leaving out
 alignment frames, so that the monitoring test can place each service frame in
 its slot.
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line, branch and user
+coverage, and each run writes its own data file under ``build/coverage/data``.
+``make coverage`` merges the files of the last regression with
+``verilator_coverage`` and reports each file of ``rtl/`` in
+``build/coverage/summary.md``, with annotated sources in
+``build/coverage/annotated``. It fails when a run's data is missing or older
+than the RTL, when lines or branches of ``rtl/`` are below 90%, or when a cover
+point below is not hit. A source line counts as hit only when every block that
+spans it was entered, and branch points count one by one, summed over all
+instances and builds.
+
+Three lists in ``dv/coverage`` hold everything that is left out or required,
+one line each with its reason: ``exclusions`` (RTL lines), ``uninstrumented``
+(runs built without coverage) and ``cover_points``. A hole is closed with a
+new test checked by the reference model, never with an exclusion.
+
+The cover points are in ``dv/tb/sgr_cover.sv``. The module ``sgr_cover`` is
+placed in ``tb_top`` and watches the ports of ``sgr_top``, the framer input
+and the TMR copies (see Observation points in the interface specification).
+It follows the command link with the specification's lock rules, so a frame
+counts only where a locked decoder would act on it. ``sgr_cover_buffer`` is
+bound into every ``sgr_region_buffer`` and counts matched entries from its
+ports. Cover properties in one module each give one point, while the
+generate-loop copies of a property would be merged into one point by
+Verilator, so the crosses are covergroup bins instead.
+
+======================================== ===================================================
+Cover point                              Where it is hit
+======================================== ===================================================
+Trigger at each pattern position and     empty_latency
+nibble phase (36 bins)
+Four triggers in one frame               four_in_frame
+BCR flag in a trigger frame              bcr
+Every frame kind, good (11 bins)         registers, bcr, clear, commands, calibration tests
+Every frame kind with a corrupted        commands, link_errors
+second symbol (11 bins)
+Invalid first symbol, reserved first     link_errors
+value, sync with a wrong second symbol
+Lock loss by bad frames and by           link_errors
+misaligned syncs, relock
+ECR or clear right after a trigger       bcr, clear
+frame
+Internal trigger in the crossings of a   calibration tests in tb_top
+clear or ECR frame
+Every header flag                        burst, queue_full, clear, latency_change,
+                                         exact_8x4_d4_l63, calibration tests
+Slot table full (dropped, no clear)      queue_full, burst
+Event queue full (lost)                  queue_full
+Truncation at 1,024 records              a build of more than 1,024 regions
+Region buffer full of matched entries    queue_full, column_burst
+when a record arrives
+Latency 32, MAX_LATENCY, stamp and       exact_hits l32 and l511, stamp_wrap
+epoch wrap at 511
+Latency write accepted, and rejected     latency_change
+while triggers are in flight
+Built lanes 1 to 4, active lanes 1 to 4  lanes_ratio and the four-lane runs
+Service ratio 0, 1 to 3, 4, 64, other    lanes_ratio, registers
+Triggers in PRBS mode, PRBS mode ending  queue_full
+Reset in mid-traffic, command nibble     reset
+and pixel edge in the first cycle after
+reset
+======================================== ===================================================
+
+Two tests exist for coverage. ``lanes_ratio`` runs traffic at every active
+lane count of a four-lane build, at service ratios 0, 2, 4, 7 and 64, with the
+full event check. ``commands`` sends a frame of every kind with one bit of its
+second symbol flipped between good triggers on hits, then good no-op and
+global pulse frames, and reads ``CNT_CMD_ERRORS`` after each.
