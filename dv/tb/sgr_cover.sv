@@ -455,6 +455,8 @@ module sgr_cover_buffer #(
 
 endmodule
 
+// Bound only into instrumented builds, to keep the large builds small
+`ifdef SGR_COVERAGE
 bind sgr_region_buffer sgr_cover_buffer #(
   .BUFFER_DEPTH(BUFFER_DEPTH)
 ) u_cover_buffer (
@@ -465,3 +467,4 @@ bind sgr_region_buffer sgr_cover_buffer #(
   .i_grant   (i_grant),
   .i_overflow(o_overflow)
 );
+`endif
