@@ -379,7 +379,11 @@ instances and builds.
 Three lists in ``dv/coverage`` hold everything that is left out or required,
 one line each with its reason: ``exclusions`` (RTL lines), ``uninstrumented``
 (runs built without coverage) and ``cover_points``. A hole is closed with a
-new test checked by the reference model, never with an exclusion.
+new test checked by the reference model, never with an exclusion. The runs at
+48 x 40 and 96 x 80 regions are built without instrumentation, because it
+makes a top-level build about three times slower (1,380 s against 412 s for
+the same 4 x 4 calibration build on a loaded machine) and the same modules are
+instrumented in the smaller builds.
 
 The cover points are in ``dv/tb/sgr_cover.sv``. The module ``sgr_cover`` is
 placed in ``tb_top`` and watches the ports of ``sgr_top``, the framer input
@@ -387,7 +391,8 @@ and the TMR copies (see Observation points in the interface specification).
 It follows the command link with the specification's lock rules, so a frame
 counts only where a locked decoder would act on it. ``sgr_cover_buffer`` is
 bound into every ``sgr_region_buffer`` and counts matched entries from its
-ports. Cover properties in one module each give one point, while the
+ports, and is bound only in instrumented builds (``SGR_COVERAGE``). Cover
+properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
 
