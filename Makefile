@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols clean
+.PHONY: all lint test elab mutants symbols pnr clean
 
 all: lint elab test
 
@@ -60,6 +60,26 @@ mutants:
 
 symbols:
 	python3 scripts/gen_symbols.py rtl/pkg/sgr_symbol_pkg.sv
+
+# Layout on ASAP7 through the OpenROAD flow, outside CI. The region is
+# hardened first because the matrix slice places it as a macro, and the
+# periphery units follow smallest first.
+PNR_UNITS := timing inject cmd_decoder hit_encoder framer ttc config event_builder
+PNR_RUNS := region $(PNR_UNITS) slice
+PNR_CORES ?= 3
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@mkdir -p build/pnr
+	@for run in $(PNR_RUNS); do \
+	  target=finish; \
+	  if [ $$run = region ]; then target=generate_abstract; fi; \
+	  echo "pnr $$run"; \
+	  env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $$FLOW_HOME/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$run/config.mk NUM_CORES=$(PNR_CORES) $$target \
+	    > build/pnr/$$run.log 2>&1 || echo "pnr $$run failed (build/pnr/$$run.log)"; \
+	done
+	python3 syn/pnr/check_reports.py build/pnr $(PNR_RUNS)
 
 clean:
 	rm -rf build

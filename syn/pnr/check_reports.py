@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Check the layout reports of each run and print one table row per run."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK_LINE = re.compile(r"slack (WC|BC) (setup|hold) (-?[0-9.]+|inf)$")
+UNROUTED_LINE = re.compile(r"unrouted ([0-9]+)$")
+ELAPSED_LINE = re.compile(r"Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_json(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"unparsed report {path}: {error}") from error
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"{path} has no {key}")
+    return metrics[key]
+
+
+def signoff(path):
+    slack = {}
+    unrouted = None
+    for line in read_text(path).splitlines():
+        if match := SLACK_LINE.match(line):
+            slack[(match[1], match[2])] = float(match[3])
+        elif match := UNROUTED_LINE.match(line):
+            unrouted = int(match[1])
+        else:
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                raise ReportError(f"{path} has no {check} slack for {corner}")
+    if unrouted is None:
+        raise ReportError(f"{path} has no unrouted net count")
+    return slack, unrouted
+
+
+def drc_count(path):
+    count = 0
+    for line in read_text(path).splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"unparsed line in {path}: {line!r}")
+    return count
+
+
+def run_seconds(log_dir):
+    logs = [log for log in sorted(log_dir.glob("*.log")) if not log.name.endswith(".tmp.log")]
+    if not logs:
+        raise ReportError(f"no logs in {log_dir}")
+    seconds = 0.0
+    for log in logs:
+        for match in ELAPSED_LINE.finditer(log.read_text(errors="replace")):
+            hours, minutes, rest = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+    return seconds
+
+
+def check_run(build, run):
+    base = Path(build) / run
+    reports = base / "reports" / "asap7" / run / "base"
+    logs = base / "logs" / "asap7" / run / "base"
+
+    finish_path = logs / "6_report.json"
+    finish = read_json(finish_path)
+    cells = metric(finish, "finish__design__instance__count", finish_path)
+    area = metric(finish, "finish__design__instance__area", finish_path)
+
+    route_path = logs / "5_2_route.json"
+    route_drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+    drc = drc_count(reports / "5_route_drc.rpt")
+    if drc != route_drc:
+        raise ReportError(f"{run}: DRC report lists {drc} violations, router counted {route_drc}")
+
+    slack, unrouted = signoff(reports / "6_signoff.rpt")
+
+    failures = []
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
+    if drc:
+        failures.append(f"{drc} DRC violations")
+    for (corner, check), value in sorted(slack.items()):
+        if value < 0:
+            failures.append(f"{check} slack {value:.1f} ps at {corner}")
+
+    row = {
+        "run": run,
+        "cells": cells,
+        "area": area,
+        "slack": slack,
+        "drc": drc,
+        "minutes": run_seconds(logs) / 60,
+    }
+    return row, failures
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: check_reports.py BUILD_DIR RUN...")
+    build, runs = sys.argv[1], sys.argv[2:]
+    failed = False
+
+    print("| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) "
+          "| DRC | Run time (min) | Result |")
+    print("|---|---:|---:|---:|---:|---:|---:|---:|---:|---|")
+    for run in runs:
+        try:
+            row, failures = check_run(build, run)
+        except ReportError as error:
+            print(f"| {run} | | | | | | | | | FAIL: {error} |")
+            failed = True
+            continue
+        slack = row["slack"]
+        result = "pass" if not failures else "FAIL: " + ", ".join(failures)
+        failed |= bool(failures)
+        print(f"| {run} | {row['cells']} | {row['area']:.0f} "
+              f"| {slack[('WC', 'setup')]:.1f} | {slack[('WC', 'hold')]:.1f} "
+              f"| {slack[('BC', 'setup')]:.1f} | {slack[('BC', 'hold')]:.1f} "
+              f"| {row['drc']} | {row['minutes']:.0f} | {result} |")
+
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,34 @@
+# Layout constraints for every block of the core clock domain
+
+# Core clock, 360 MHz
+set clk_period 2780
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# Port delays
+# Nearly every block port is driven by a flop of a neighbouring unit, or
+# feeds one, through a short decode or mux and a wire across that unit. We
+# give the neighbour 30% of the period on each side (834 ps at the slow
+# corner covers clock-to-output, a few gates and a buffered wire of about a
+# millimetre) and leave the block 70% for its own first or last stage. The
+# minimum delays are zero because the neighbouring flop can sit right at the
+# port with nothing between, so hold is checked with no help from outside.
+set io_max [expr {0.30 * $clk_period}]
+set io_min 0.0
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# Port drive and load, a small buffer and a few gate inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4.0 [all_outputs]
+
+# Asynchronous inputs
+# The discriminator outputs are asynchronous to the core clock and enter
+# through the synchronizer wrapper, so no path from them has a defined
+# arrival time. The run lists such ports in SGR_ASYNC_INPUTS.
+if {[info exists ::env(SGR_ASYNC_INPUTS)] && $::env(SGR_ASYNC_INPUTS) ne ""} {
+  set_false_path -from [get_ports $::env(SGR_ASYNC_INPUTS)]
+}
