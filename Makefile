@@ -71,10 +71,11 @@ symbols:
 	python3 scripts/gen_symbols.py rtl/pkg/sgr_symbol_pkg.sv
 
 # Layout on ASAP7 through the OpenROAD flow, outside CI. The region is
-# hardened first because the matrix slice places it as a macro, and the
-# periphery units follow smallest first.
-PNR_UNITS := timing inject cmd_decoder hit_encoder framer ttc config event_builder
-PNR_RUNS := region $(PNR_UNITS) slice
+# hardened first because the matrix slice places it as a macro. The column
+# arbiter and tally also run alone at the full 80 rows, and the periphery
+# units follow smallest first.
+PNR_UNITS := timing inject cmd_decoder config hit_encoder framer event_builder ttc
+PNR_RUNS := region column_arbiter column_tally $(PNR_UNITS) slice
 PNR_CORES ?= 3
 
 pnr:

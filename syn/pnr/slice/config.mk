@@ -1,0 +1,19 @@
+# Matrix slice of 4 x 8 regions, each region placed as the hardened macro
+export DESIGN_NAME = sgr_matrix
+export DESIGN_NICKNAME = slice
+export VERILOG_TOP_PARAMS = REGION_COLS 4 REGION_ROWS 8 BUFFER_DEPTH 12 MAX_LATENCY 511
+
+include $(dir $(DESIGN_CONFIG))../common.mk
+
+# Region abstract from the region run
+REGION_RESULTS = $(SGR_ROOT)/build/pnr/region/results/asap7/region/base
+export ADDITIONAL_LEFS = $(REGION_RESULTS)/sgr_region.lef
+export ADDITIONAL_LIBS = $(REGION_RESULTS)/sgr_region_WC.lib
+export ADDITIONAL_GDS = $(REGION_RESULTS)/6_final.gds
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_BC.lib
+
+export SGR_ASYNC_INPUTS = i_disc*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
