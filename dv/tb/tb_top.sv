@@ -118,6 +118,9 @@ module tb_top
   int unsigned seed = 1;
   longint unsigned max_cycles = 2000000;
   string setup;
+  bit test_started = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_passed = 1'b0;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "exact_hits";
@@ -130,7 +133,10 @@ module tb_top
     poke_cmd_valid = 1'b0;
     poke_cmd_data = 4'h0;
     $display("tb_top: %s seed %0d", setup, seed);
-    run_test(test_name);
+    test_started = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, test_name);
+    wait (test_passed);
     $display("PASS");
     $finish;
   end

@@ -842,3 +842,9 @@ task automatic test_monitoring();
     fail($sformatf("CNT_REPLY_DROPS expected %0d (%0d reads, %0d replies), seen %0d", issued - kept, issued, kept,
                    drops));
 endtask
+
+`SGR_TEST(pixcfg)
+`SGR_TEST(inject_sweep)
+`SGR_TEST(selftrig)
+`SGR_TEST(upsets)
+`SGR_TEST(monitoring)

@@ -304,3 +304,6 @@ task automatic test_column_burst();
   check_epoch();
   check_link_clean();
 endtask
+
+`SGR_TEST(rate)
+`SGR_TEST(column_burst)

@@ -878,27 +878,28 @@ task automatic test_stamp_wrap();
   check_link_clean();
 endtask
 
-task automatic run_test(string name);
-  case (name)
-    "exact_hits": test_exact_hits();
-    "empty_latency": test_empty_latency();
-    "four_in_frame": test_four_in_frame();
-    "burst": test_burst();
-    "registers": test_registers();
-    "bcr": test_bcr();
-    "clear": test_clear();
-    "reset": test_reset();
-    "link_errors": test_link_errors();
-    "latency_change": test_latency_change();
-    "queue_full": test_queue_full();
-    "stamp_wrap": test_stamp_wrap();
-    "rate": test_rate();
-    "column_burst": test_column_burst();
-    "pixcfg": test_pixcfg();
-    "inject_sweep": test_inject_sweep();
-    "selftrig": test_selftrig();
-    "upsets": test_upsets();
-    "monitoring": test_monitoring();
-    default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
-  endcase
-endtask
+// Each test runs in a process of its own. Verilator inlines every task into
+// the process that calls it, and one process calling every test made a
+// single function that took the compiler most of a build.
+`define SGR_TEST(NAME) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_passed = 1'b1; \
+    end \
+  end
+
+`SGR_TEST(exact_hits)
+`SGR_TEST(empty_latency)
+`SGR_TEST(four_in_frame)
+`SGR_TEST(burst)
+`SGR_TEST(registers)
+`SGR_TEST(bcr)
+`SGR_TEST(clear)
+`SGR_TEST(reset)
+`SGR_TEST(link_errors)
+`SGR_TEST(latency_change)
+`SGR_TEST(queue_full)
+`SGR_TEST(stamp_wrap)
