@@ -811,10 +811,10 @@ one-item-per-cycle rules of the bus and the item FIFO.
 Simulation and layout
 ---------------------
 
-The region dominates the cost of the matrix. Yosys counts about 2,550
-flip-flops and 9,200 generic cells in one region at depth 12, before
-technology mapping, and more than half of the flip-flops hold the per-pixel
-phase and ToT of the twelve entries. The full matrix has 7,680 regions.
+The region dominates the cost of the matrix. ``make synth`` maps one region
+at depth 12 to 2,069 flip-flops and 11,465 ASAP7 cells (1,620 square
+micrometres), and three quarters of the flip-flops hold the per-pixel phase
+and ToT of the twelve entries. The full matrix has 7,680 regions.
 
 Both tools pay per region instance, so the builds are arranged around it.
 

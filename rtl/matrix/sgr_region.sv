@@ -30,10 +30,6 @@ module sgr_region
     output logic                                          o_cfg_dout
 );
 
-  // Keep the region out of line in simulation. Inlined, every row of a
-  // column gets its own copy of the region's generated code.
-  /*verilator no_inline_module*/
-
   typedef struct packed {
     logic [HITOR_GROUP_W-1:0] group;
     hitmap_t inject_enable;

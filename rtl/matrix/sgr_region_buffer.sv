@@ -140,10 +140,14 @@ module sgr_region_buffer
 
   // Matched entry of the read slot
   // There is at most one, since a slot belongs to one trigger and a region
-  // holds one record per crossing.
+  // holds one record per crossing. The compare is skipped while nothing is
+  // matched, to keep simulation cheap.
   always_comb begin
-    for (int e = 0; e < BUFFER_DEPTH; e++) begin
-      read_select[e] = matched_r[e] && (key_mem[e][SLOT_W-1:0] == i_read_slot);
+    read_select = '0;
+    if (matched_r != '0) begin
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        read_select[e] = matched_r[e] && (key_mem[e][SLOT_W-1:0] == i_read_slot);
+      end
     end
   end
 
@@ -247,8 +251,71 @@ module sgr_region_buffer
 
   // Assertions
 `ifndef SYNTHESIS
-  logic slot_taken_r;
+  localparam int unsigned COUNT_W = $clog2(BUFFER_DEPTH + 1);
+
+  entry_set_t occupied;
+  entry_set_t candidates;
+  entry_set_t granted_set;
+  index_t granted_entry;
   logic trigger_r;
+  logic slot_taken_r;
+  logic grant_r;
+  index_t grant_entry_r;
+  logic expire_r;
+  key_t expire_stamp_r;
+  logic alloc_r;
+  index_t alloc_index_r;
+  entry_set_t kept_r;
+
+  // Match order as a checker queue
+  index_t [BUFFER_DEPTH-1:0] shadow_order;
+  logic [COUNT_W-1:0] shadow_count_r;
+
+  // Storage seen as vectors, which the proof tools read in properties. The
+  // key of an unmatched entry is its stamp.
+  key_t [BUFFER_DEPTH-1:0] stamp_view;
+  phase_set_t [BUFFER_DEPTH-1:0] phase_view;
+  tot_set_t [BUFFER_DEPTH-1:0] tot_view;
+
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      stamp_view[e] = key_mem[e];
+      phase_view[e] = phase_mem[e];
+      tot_view[e] = tot_mem[e];
+    end
+  end
+
+  function automatic entry_set_t stamp_match(input key_t stamp);
+    entry_set_t set;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      set[e] = (stamp_view[e] == stamp);
+    end
+    return set;
+  endfunction
+
+  function automatic logic stamps_distinct();
+    logic distinct = 1'b1;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      for (int f = e + 1; f < BUFFER_DEPTH; f++) begin
+        if (!free_r[e] && !free_r[f] && !matched_r[e] && !matched_r[f]
+            && stamp_view[e] == stamp_view[f]) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+    return distinct;
+  endfunction
+
+  assign occupied = ~free_r;
+  assign granted_entry = index_of(read_select);
+  assign granted_set = grant ? read_select : '0;
+
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      candidates[e] = occupied[e] && !matched_r[e]
+          && (stamp_view[e] == i_bcast.stamp[KEY_W-1:0]);
+    end
+  end
 
   // The slot check runs only with a trigger item, to keep simulation cheap
   always_ff @(posedge i_clk) begin
@@ -268,18 +335,91 @@ module sgr_region_buffer
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      shadow_count_r <= '0;
+      grant_r <= 1'b0;
+      expire_r <= 1'b0;
+      alloc_r <= 1'b0;
+      kept_r <= '0;
+    end else begin
+      automatic logic [COUNT_W-1:0] count = shadow_count_r;
+      if (grant) begin
+        for (int k = 0; k + 1 < BUFFER_DEPTH; k++) begin
+          shadow_order[k] <= shadow_order[k+1];
+        end
+        count = count - 1'b1;
+      end
+      if (trigger && candidates != '0) begin
+        shadow_order[count] <= index_of(lowest_set(candidates));
+      end
+      shadow_count_r <= count + COUNT_W'(trigger && candidates != '0);
+      grant_r <= grant;
+      grant_entry_r <= granted_entry;
+      expire_r <= expire;
+      expire_stamp_r <= i_bcast.stamp[KEY_W-1:0];
+      alloc_r <= alloc;
+      alloc_index_r <= alloc_index;
+      kept_r <= matched_r & ~granted_set;
+    end
+  end
+
+`ifndef FORMAL
   a_one_alloc_per_crossing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |=> !i_close);
-  a_free_and_matched_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & matched_r) == '0);
-  a_one_matched_entry_per_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_taken_r);
   a_grant_while_requesting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
   a_grant_finds_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> $onehot(read_select));
+`endif
+
+  a_free_and_matched_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & matched_r) == '0);
+  a_list_counts_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_count_r == COUNT_W'($countones(
+      matched_r
+  )));
+  a_one_matched_entry_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_taken_r);
+  a_one_match_per_trigger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !trigger || (candidates & (candidates - 1'b1)) == '0);
   a_match_after_trigger :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_match |-> trigger_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_match || trigger_r);
+  a_read_in_match_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !grant || (shadow_count_r != '0 && granted_entry == shadow_order[0]));
+  a_record_of_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !grant_r || (o_record_valid && free_r[grant_entry_r] && !matched_r[grant_entry_r]
+        && o_record_phase == phase_view[grant_entry_r] && o_record_tot == tot_view[grant_entry_r]));
+  a_matched_until_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~matched_r) == '0);
+  a_expired_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !expire_r || (occupied & ~matched_r
+      & stamp_match(expire_stamp_r) & ~((alloc_r ? entry_set_t'(1) : '0) << alloc_index_r)) == '0);
+  a_stamps_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stamps_distinct());
+
+`ifdef FORMAL
+  // Every queued entry of the checker is matched
+  for (genvar k = 0; k < BUFFER_DEPTH; k++) begin : g_order_check
+    a_order_mirrored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(shadow_count_r) || matched_r[shadow_order[k]]);
+  end
+
+  c_match :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_match);
+  c_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_record_valid && matched_r != '0);
+  c_expired :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) expire && (candidates != '0));
+  c_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow);
+  c_all_matched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) matched_r == '1);
+`endif
 `endif
 
 endmodule
