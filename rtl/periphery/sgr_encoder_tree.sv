@@ -22,23 +22,27 @@ module sgr_encoder_tree
 
   // Node code for the two halves of a node, left-aligned
   function automatic logic [NODE_W-1:0] node_code(input logic first_any, input logic second_any);
+    logic [NODE_W-1:0] code;
     if (first_any && second_any) begin
-      return 2'b11;
+      code = 2'b11;
     end else if (first_any) begin
-      return 2'b10;
+      code = 2'b10;
     end else begin
-      return 2'b00;
+      code = 2'b00;
     end
+    return code;
   endfunction
 
   function automatic logic [1:0] node_length(input logic first_any, input logic second_any);
+    logic [1:0] length;
     if (first_any) begin
-      return 2'd2;
+      length = 2'd2;
     end else if (second_any) begin
-      return 2'd1;
+      length = 2'd1;
     end else begin
-      return 2'd0;
+      length = 2'd0;
     end
+    return length;
   endfunction
 
   // Quads: rows 2h and 2h+1, columns 2c and 2c+1 (quad index 2h + c)
