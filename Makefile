@@ -58,9 +58,10 @@ test:
 # Runs outside CI. BLOCKS=sgr_region,sgr_column limits the run to those blocks.
 BLOCKS ?=
 SYNTH_JOBS ?= 2
+SYNTH_FLAGS ?=
 
 synth:
-	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)"
+	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS)
 
 # Runs outside CI: the flat 4 x 4, one-lane netlist from X in Icarus and the
 # exact-hit test on it in Verilator

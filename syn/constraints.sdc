@@ -38,3 +38,9 @@ while {[gets $delay_file line] >= 0} {
   }
 }
 close $delay_file
+
+# The synchronized reset reaches every flop of the chip and gets its buffer
+# tree in layout, so the top-level run leaves its net to make pnr.
+if {$::env(SYN_TOP) eq "sgr_top"} {
+  set_false_path -through [get_pins u_reset_sync/o_rst_n]
+}

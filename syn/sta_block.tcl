@@ -45,3 +45,31 @@ close $summary
 
 # Abstract for the parent block
 write_timing_model -library_name ${top}_model -cell_name $top $out/model.lib
+
+# Arrival and required times at the pins of kept children, for their port budgets
+if {$::env(SYN_MODELS) ne ""} {
+  set budgets [open $out/budgets.txt w]
+  foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
+                      -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    set points [get_property $path_end points]
+    set start [get_property [lindex $points 0] pin]
+    set end [get_property [lindex $points end] pin]
+    set arrival [get_property [lindex $points end] arrival]
+    set required [expr {[get_property $path_end slack] + $arrival}]
+    set start_arrival [get_property [lindex $points 0] arrival]
+    foreach {kind pin} [list output $start input $end] {
+      if {[get_property $pin is_port]} {
+        continue
+      }
+      set cell [get_property [get_cells -of_objects $pin] ref_name]
+      set port [get_property $pin lib_pin_name]
+      if {$kind eq "input"} {
+        puts $budgets [format "input %s %s %.1f" $cell $port $arrival]
+      } else {
+        puts $budgets [format "output %s %s %.1f" $cell $port \
+          [expr {$clock_period - $required + $arrival - $start_arrival}]]
+      }
+    }
+  }
+  close $budgets
+}

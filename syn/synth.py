@@ -70,7 +70,7 @@ BOX_PARAMETER = re.compile(r"\.(\w+)\(32'b([01]+)\)")
 # The matrix carries 245,760 discriminator and injection bits this way, and
 # OpenSTA stalls on that many ports, so they are left out of its timing run.
 # The column's own run times both buses at its ports.
-PASS_THROUGH = {"sgr_matrix": ("i_disc", "o_inject")}
+PASS_THROUGH = {"sgr_matrix": ("i_disc", "o_inject"), "sgr_top": ("i_disc", "o_inject")}
 
 
 def sta_netlist(out, name, blocks):
@@ -84,6 +84,8 @@ def sta_netlist(out, name, blocks):
             raise FlowError(f"{name}: unexpected parameterized instance of {module}")
         values = {key: int(bits, 2) for key, bits in BOX_PARAMETER.findall(match.group(2))}
         for param in blocks[module]["params"].split(","):
+            if param == "-":
+                continue
             key, value = param.split("=")
             if values.get(key) != int(value):
                 raise FlowError(f"{name}: {module} instance has {key}={values.get(key)}, "
@@ -93,7 +95,7 @@ def sta_netlist(out, name, blocks):
     text = BOX_INSTANCE.sub(check, (out / "netlist.v").read_text())
     for bus in PASS_THROUGH.get(name, ()):
         text, removed = re.subn(rf"^\s+(input|output|wire) \[\d+:0\] {bus};\n|"
-                                rf"^\s+\.{bus}\({bus}\[\d+:\d+\]\),?\n", "", text,
+                                rf"^\s+\.{bus}\({bus}(\[\d+:\d+\])?\),?\n", "", text,
                                 flags=re.MULTILINE)
         text, header = re.subn(rf"(^module {name}\(.*), {bus}\b", r"\1", text,
                                count=1, flags=re.MULTILINE)
@@ -130,17 +132,17 @@ def time_block(name, block, env, out_root):
     return time.monotonic() - start, untimed
 
 
-STAT_CELLS = re.compile(r"^\s+(\d+)\s+(\S+)\s+cells$")
-STAT_CELL = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
+STAT_CELLS = re.compile(r"^\s+(\d+)\s+(?:\S+\s+)?cells$")
+STAT_CELL = re.compile(r"^\s+(\d+)\s+(?:\S+\s+)?(\S+)$")
 STAT_AREA = re.compile(r"^\s+Chip area for module '\\(\S+)': ([0-9.]+)$")
 STAT_OTHER = re.compile(
     r"^(|Found gzip magic in file .*|\d+\. Printing statistics\.|=== \S+ ===|\s+[+|].*|"
-    r"\s+\d+\s+-\s+(wires|wire bits|public wires|public wire bits|ports|port bits|memories|"
+    r"\s+\d+\s+(-\s+)?(wires|wire bits|public wires|public wire bits|ports|port bits|memories|"
     r"memory bits|processes)|\s+Area for cell type \\\S+ is unknown!|"
     r"\s+of which used for sequential elements: .*)$")
 PATH_LINE = re.compile(r"^path (-?[0-9.]+) (\d+) (\S+) (\S+)$")
 FLOP_LINE = re.compile(r"^\s+DFF\S+\s+(\S+)\s+\($")
-FLOP_NAME = re.compile(r"^\\(\S+?)(\[[^ ]*\])?_reg$")
+FLOP_NAME = re.compile(r"^\\(\S+?)((?:\[\d+\])*)_reg$")
 PERIOD_LINE = re.compile(r"^period (\d+)$")
 
 
@@ -160,7 +162,7 @@ def parse_stat(path, name, boxes):
             continue
         match = STAT_CELL.match(line)
         if in_cells and match:
-            count, cell = int(match.group(1)), match.group(3)
+            count, cell = int(match.group(1)), match.group(2)
             if cell in boxes:
                 box_cells += count
             elif cell.startswith("DFF"):
@@ -169,6 +171,8 @@ def parse_stat(path, name, boxes):
         in_cells = False
         if not STAT_OTHER.match(line):
             raise FlowError(f"{path}: cannot parse '{line}'")
+    if area is None and cells == box_cells:
+        area = 0.0
     if cells is None or area is None:
         raise FlowError(f"{path}: no cell count or area for {name}")
     return {"cells": cells - box_cells, "flops": flops, "area": area}
@@ -194,6 +198,50 @@ def parse_paths(path):
     if period is None or not paths:
         raise FlowError(f"{path}: no clock period or no timing paths")
     return period, paths
+
+
+BUDGET_LINE = re.compile(r"^(input|output) (\S+) (\w+)(?:\[\d+\])? (-?[0-9.]+)$")
+DELAY_LINE = re.compile(r"^(\w+) (\w+) (input|output) (\d+)$")
+
+
+def read_budgets(path, boxes, budgets):
+    """Worst arrival at each input and worst required margin at each output of
+    the kept children, as their parent drives and loads them."""
+    for line in path.read_text().splitlines():
+        match = BUDGET_LINE.match(line)
+        if not match:
+            raise FlowError(f"{path}: cannot parse '{line}'")
+        kind, cell, port, delay = match.groups()
+        if cell in boxes:
+            key = (cell, port, kind)
+            budgets[key] = max(budgets.get(key, 0.0), float(delay))
+
+
+def read_port_delays(path):
+    delays = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = DELAY_LINE.match(line)
+        if not match:
+            raise FlowError(f"{path}: cannot parse '{line}'")
+        block, port, kind, delay = match.groups()
+        delays[(block, port, kind)] = int(delay)
+    return delays
+
+
+def write_port_delays(path, budgets):
+    lines = [
+        "# Port delays beyond the default, in ps: <block> <port> <input|output> <delay>",
+        "# Written by syn/synth.py --write-port-delays from the parents' timing runs: an input",
+        "# gets the latest arrival at that pin in its parent, an output the time its loads in",
+        "# the parent need after it, both rounded up to 10 ps.",
+    ]
+    for (block, port, kind), delay in sorted(budgets.items()):
+        rounded = int(-(-delay // 10) * 10)
+        if rounded > BOUNDARY_DELAY_PS:
+            lines.append(f"{block} {port} {kind} {rounded}")
+    path.write_text("\n".join(lines) + "\n")
 
 
 def flop_groups(netlist):
@@ -241,7 +289,7 @@ def cost_review(results, out_root):
     return lines
 
 
-def write_report(blocks, results, out_root, complete, period, cores, wall):
+def write_report(blocks, results, over, assumed, out_root, complete, period, cores, wall):
     lines = [
         "# Synthesis at the slow corner",
         "",
@@ -274,6 +322,17 @@ def write_report(blocks, results, out_root, complete, period, cores, wall):
             f"{total['area'] / 1e6:.2f} mm2.",
         ]
 
+    if over:
+        lines += ["", "## Port budgets exceeded", "",
+                  "Ports whose parent drives or loads them later than their own run assumes. "
+                  "Their block results are optimistic until syn/port_delays is rewritten "
+                  "(make synth SYNTH_FLAGS=--write-port-delays) and the block is run again.", "",
+                  "| Block | Port | Kind | Assumed (ps) | In the parent (ps) |",
+                  "|---|---|---|---:|---:|"]
+        for (block, port, kind), delay in sorted(over.items()):
+            lines.append(f"| {block} | {port} | {kind} | "
+                         f"{assumed.get((block, port, kind), BOUNDARY_DELAY_PS)} | {delay:.0f} |")
+
     lines += cost_review(results, out_root)
 
     failing = {name: result for name, result in results.items()
@@ -295,6 +354,8 @@ def main():
     parser.add_argument("--blocks", default="", help="comma-separated blocks, default all")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/synth")
+    parser.add_argument("--write-port-delays", action="store_true",
+                        help="rewrite syn/port_delays from the parents' timing runs")
     parser.add_argument("--reuse", action="store_true",
                         help="time the netlists of an earlier run instead of synthesizing")
     parser.add_argument("--netlist", metavar="TOP",
@@ -348,6 +409,7 @@ def main():
                     print(f"synth {name}: {jobs[name].result():.0f} s", flush=True)
 
         results = {}
+        budgets = {}
         for name in order:
             sta_netlist(out_root / name, name, blocks)
             seconds, untimed = time_block(name, blocks[name], env, out_root)
@@ -355,9 +417,16 @@ def main():
             result = parse_stat(out_root / name / "stat.txt", name, blocks[name]["boxes"])
             period, result["paths"] = parse_paths(out_root / name / "paths.txt")
             result["untimed"] = untimed
+            if blocks[name]["boxes"]:
+                read_budgets(out_root / name / "budgets.txt", blocks[name]["boxes"], budgets)
             results[name] = result
 
-        write_report(blocks, results, out_root, set(blocks) <= set(results), period, args.jobs,
+        assumed = read_port_delays(Path("syn/port_delays"))
+        if args.write_port_delays:
+            write_port_delays(Path("syn/port_delays"), budgets)
+        over = {key: delay for key, delay in budgets.items()
+                if delay > assumed.get(key, BOUNDARY_DELAY_PS) + 10}
+        write_report(blocks, results, over, assumed, out_root, set(blocks) <= set(results), period, args.jobs,
                      time.monotonic() - start)
     except FlowError as error:
         print(f"make synth: {error}", file=sys.stderr)
