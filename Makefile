@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint test elab mutants symbols synth gate clean
+.PHONY: all lint lint-full test elab coverage formal mutants symbols synth gate pnr clean
 
 all: lint elab test
 
@@ -35,6 +35,15 @@ lint:
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  echo "slang $$config"; \
 	  slang --quiet --top sgr_top -f $(FILELIST) $$params; \
+	done
+
+# Verilator -Wall on the rate-point and full-size builds, outside CI: about
+# 0.13 s per region, so the full size alone takes over a quarter of an hour.
+lint-full:
+	@for config in $(RATE) $(FULL); do \
+	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
+	  echo "verilator $$config"; \
+	  /usr/bin/time -f "%e s, %M kB" verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params; \
 	done
 
 elab:
@@ -52,8 +61,17 @@ elab:
 	    check -assert" < /dev/null; \
 	done
 
+# Every test build is instrumented, and each run writes its own coverage file
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+
+# Merges what the last make test wrote; fails on missing data, a figure below target or a cover point not hit
+coverage:
+	python3 scripts/coverage.py
+
+# SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md
+formal:
+	python3 scripts/run_formal.py --jobs $(JOBS)
 
 # Runs outside CI. BLOCKS=sgr_region,sgr_column limits the run to those blocks.
 BLOCKS ?=
@@ -73,6 +91,27 @@ mutants:
 
 symbols:
 	python3 scripts/gen_symbols.py rtl/pkg/sgr_symbol_pkg.sv
+
+# Layout on ASAP7 through the OpenROAD flow, outside CI. The region is
+# hardened first because the matrix slice places it as a macro. The column
+# arbiter and tally also run alone at the full 80 rows, and the periphery
+# units follow smallest first.
+PNR_UNITS := timing inject cmd_decoder config hit_encoder framer event_builder ttc
+PNR_RUNS := region column_arbiter column_tally $(PNR_UNITS) slice
+PNR_CORES ?= 3
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@mkdir -p build/pnr
+	@for run in $(PNR_RUNS); do \
+	  target=finish; \
+	  if [ $$run = region ]; then target=generate_abstract; fi; \
+	  echo "pnr $$run"; \
+	  env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $$FLOW_HOME/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$run/config.mk NUM_CORES=$(PNR_CORES) $$target \
+	    > build/pnr/$$run.log 2>&1 || echo "pnr $$run failed (build/pnr/$$run.log)"; \
+	done
+	python3 syn/pnr/check_reports.py build/pnr $(PNR_RUNS)
 
 clean:
 	rm -rf build

@@ -278,6 +278,7 @@ module sgr_top
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
       .i_clear             (clear),
+      .i_hold              (ctrl.prbs_enable),
       .i_event_valid       (event_valid),
       .i_event             (event_entry),
       .o_event_ready       (event_ready),
@@ -331,7 +332,7 @@ module sgr_top
   a_lanes_quiet_in_reset :
   assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_lane_data == '0);
   a_no_inject_in_reset :
-  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_inject == '0);
+  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> !(|o_inject));
 `endif
 
 endmodule

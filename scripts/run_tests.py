@@ -5,6 +5,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -15,8 +16,10 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Werror-USERERROR", "-Werror-USERFATAL",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--build-jobs", "2",
+    "-CFLAGS", "-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+SGR_COVERAGE"]
+COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
 
 
 def read_runs(path):
@@ -32,7 +35,13 @@ def read_runs(path):
             name, overrides, plusargs = fields[0], fields[1], fields[2:]
             overrides = [] if overrides == "-" else overrides.split(",")
             plusargs = [] if plusargs == ["-"] else plusargs
-            runs.append((name, overrides, plusargs))
+            # timeout=SECONDS among the plusargs is the runner's own, for long runs
+            timeout = None
+            for arg in list(plusargs):
+                if arg.startswith("timeout="):
+                    timeout = int(arg.split("=", 1)[1])
+                    plusargs.remove(arg)
+            runs.append((name, overrides, plusargs, timeout))
     return runs
 
 
@@ -67,13 +76,20 @@ def prepare(suite):
     return result.returncode == 0, log
 
 
-def build(suite, top, filelist, overrides):
+def build(suite, top, filelist, overrides, build_jobs):
     key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", mdir,
-                                             "-f", filelist] + overrides
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["--build-jobs", str(build_jobs), "--top-module", top,
+                                             "-Mdir", mdir, "-f", filelist] + overrides
     start = time.time()
     os.makedirs(mdir, exist_ok=True)
+    # A hierarchical build remakes its top makefile whenever a source is newer,
+    # and Verilator leaves an unchanged makefile with its old time, so a stale
+    # one makes the build call itself without end. It is removed first.
+    stale = os.path.join(mdir, f"V{top}.mk")
+    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides) \
+            and os.path.exists(stale):
+        os.remove(stale)
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
     log = os.path.join(BUILD, f"{suite}_{key}.build.log")
     with open(log, "w", encoding="utf-8") as handle:
@@ -119,24 +135,49 @@ def known_failures():
     return known
 
 
+def instrument(job):
+    """Coverage build and data file for a job, unless dv/coverage/uninstrumented lists its run."""
+    suite, overrides, name, plusargs = job[0], job[3], job[4], job[5]
+    full = f"{suite}.{name}"
+    with open(os.path.join(ROOT, "dv", "coverage", "uninstrumented"), encoding="utf-8") as handle:
+        waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    if full in waived:
+        return job
+    data = os.path.join(COVERAGE_DATA, f"{full}.dat")
+    os.makedirs(COVERAGE_DATA, exist_ok=True)
+    if os.path.exists(data):
+        os.remove(data)
+    return job[:3] + (overrides + tuple(COVERAGE_FLAGS), name,
+                      plusargs + (f"+verilator+coverage+file+{data}",)) + job[6:]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("filter", nargs="?", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
-        for name, overrides, plusargs in read_runs(runs_file):
+        for name, overrides, plusargs, timeout in read_runs(runs_file):
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
-            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs)))
+            jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs),
+                         timeout or args.timeout))
     if not jobs:
         print("no test matched")
         print("0 passed, 1 failed")
         return 1
+    if args.coverage:
+        # A whole regression starts from no data, so make coverage sees only this one
+        if not args.filter and os.path.isdir(COVERAGE_DATA):
+            shutil.rmtree(COVERAGE_DATA)
+        jobs = [instrument(job) for job in jobs]
 
     prepared = {}
     for suite in sorted({j[0] for j in jobs}):
@@ -152,7 +193,7 @@ def main():
         for key in keys:
             ready, log = prepared[key[0]]
             if ready:
-                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]))
+                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
             else:
                 builds[key] = (False, "", log, 0.0)
         for key, future in futures.items():
@@ -165,13 +206,13 @@ def main():
         results = {}
         futures = {}
         for job in jobs:
-            suite, top, filelist, overrides, name, plusargs = job
+            suite, top, filelist, overrides, name, plusargs, timeout = job
             ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
             if not ok:
                 results[job] = (False, 0.0, "build failed")
                 continue
             log = os.path.join(BUILD, f"{suite}.{name}.log")
-            futures[job] = (pool.submit(run, binary, list(plusargs), log, args.timeout), log)
+            futures[job] = (pool.submit(run, binary, list(plusargs), log, timeout), log)
         for job, (future, log) in futures.items():
             passed, seconds = future.result()
             results[job] = (passed, seconds, os.path.relpath(log, ROOT))
