@@ -6,21 +6,22 @@ module sgr_region
     parameter int unsigned BUFFER_DEPTH = 12,
     parameter int unsigned MAX_LATENCY  = 511
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  matrix_ctrl_t                       i_ctrl,
-    input  logic           [REGION_PIXELS-1:0] i_disc,
-    output logic           [REGION_PIXELS-1:0] o_inject,
-    input  slot_t                              i_read_slot,
-    output logic                               o_req,
-    input  logic                               i_grant,
-    output logic                               o_record_valid,
-    output region_record_t                     o_record,
-    output logic                               o_match,
-    output logic                               o_overflow,
-    output logic           [  HITOR_LINES-1:0] o_hitor,
-    input  logic                               i_cfg_din,
-    output logic                               o_cfg_dout
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  matrix_ctrl_t                                  i_ctrl,
+    input  logic         [REGION_PIXELS-1:0]              i_disc,
+    output logic         [REGION_PIXELS-1:0]              o_inject,
+    input  slot_t                                         i_read_slot,
+    output logic                                          o_req,
+    input  logic                                          i_grant,
+    output logic                                          o_record_valid,
+    output logic         [REGION_PIXELS-1:0][PHASE_W-1:0] o_record_phase,
+    output logic         [REGION_PIXELS-1:0][  TOT_W-1:0] o_record_tot,
+    output logic                                          o_match,
+    output logic                                          o_overflow,
+    output logic         [  HITOR_LINES-1:0]              o_hitor,
+    input  logic                                          i_cfg_din,
+    output logic                                          o_cfg_dout
 );
 
   // Left undriven, so the proof drives them freely in every cycle
@@ -63,7 +64,8 @@ module sgr_region
   assign o_req = req_r;
   assign o_record_valid = record_valid_r;
   // Payloads are zero, because the column properties are about control
-  assign o_record = '0;
+  assign o_record_phase = '0;
+  assign o_record_tot = '0;
   assign o_inject = inject;
   assign o_match = match;
   assign o_overflow = overflow;

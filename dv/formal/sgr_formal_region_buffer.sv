@@ -144,15 +144,15 @@ module sgr_formal_region_buffer
   // Induction helpers: the expiry pointer trails by at most one crossing more
   // than it must, and every unmatched entry holds a crossing between the
   // expiry pointer and the open crossing.
-  localparam int unsigned ENTRY_STAMP_W = $clog2(MAX_LATENCY + 1) + 1;
+  localparam int unsigned KEY_W = $clog2(MAX_LATENCY + 1) + 1;
 
   a_expire_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(expire_age) <= 32'(latency) + D_EXP + 1);
 
   for (genvar e = 0; e < BUFFER_DEPTH; e++) begin : g_entry_window
-    logic [ENTRY_STAMP_W-1:0] entry_age;
-    assign entry_age = ENTRY_STAMP_W'(crossing_r) - u_buffer.stamp_view[e];
+    logic [KEY_W-1:0] entry_age;
+    assign entry_age = KEY_W'(crossing_r) - u_buffer.key_view[e];
 
     a_entry_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -180,7 +180,8 @@ module sgr_formal_region_buffer
       .o_req         (req),
       .i_grant       (i_grant),
       .o_record_valid(),
-      .o_record      (),
+      .o_record_phase(),
+      .o_record_tot  (),
       .o_match       (),
       .o_overflow    ()
   );

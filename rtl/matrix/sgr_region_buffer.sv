@@ -247,8 +247,52 @@ module sgr_region_buffer
 
   // Assertions
 `ifndef SYNTHESIS
+  localparam int unsigned COUNT_W = $clog2(BUFFER_DEPTH + 1);
+
+  entry_set_t occupied;
+  entry_set_t unmatched_keys_equal;
   logic slot_taken_r;
   logic trigger_r;
+  logic expire_r;
+  key_t expire_key_r;
+  entry_set_t alloc_select_r;
+  entry_set_t kept_r;
+
+  // Match order as a checker queue of entry indices
+  index_t [BUFFER_DEPTH-1:0] shadow_order_r;
+  logic [COUNT_W-1:0] shadow_count_r;
+
+  // Keys seen as a vector, which the proof tools read in properties
+  key_t [BUFFER_DEPTH-1:0] key_view;
+
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      key_view[e] = key_mem[e];
+    end
+  end
+
+  function automatic entry_set_t stamp_match(input key_t key);
+    entry_set_t set;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      set[e] = (key_view[e] == key);
+    end
+    return set;
+  endfunction
+
+  assign occupied = ~free_r;
+
+  // Unmatched entries whose key equals that of another unmatched entry
+  always_comb begin
+    unmatched_keys_equal = '0;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      for (int f = 0; f < BUFFER_DEPTH; f++) begin
+        if (e != f && occupied[e] && occupied[f] && !matched_r[e] && !matched_r[f]
+            && key_view[e] == key_view[f]) begin
+          unmatched_keys_equal[e] = 1'b1;
+        end
+      end
+    end
+  end
 
   // The slot check runs only with a trigger item, to keep simulation cheap
   always_ff @(posedge i_clk) begin
@@ -268,18 +312,85 @@ module sgr_region_buffer
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      shadow_count_r <= '0;
+      expire_r <= 1'b0;
+      alloc_select_r <= '0;
+      kept_r <= '0;
+    end else begin
+      automatic logic [COUNT_W-1:0] count = shadow_count_r;
+      if (grant) begin
+        for (int k = 0; k + 1 < BUFFER_DEPTH; k++) begin
+          shadow_order_r[k] <= shadow_order_r[k+1];
+        end
+        count = count - 1'b1;
+      end
+      if (trigger && bcast_hits != '0) begin
+        shadow_order_r[count] <= index_of(lowest_set(bcast_hits));
+      end
+      shadow_count_r <= count + COUNT_W'(trigger && bcast_hits != '0);
+      expire_r <= expire;
+      expire_key_r <= i_bcast.stamp[KEY_W-1:0];
+      alloc_select_r <= alloc_select;
+      kept_r <= matched_r & ~(grant ? read_select : '0);
+    end
+  end
+
+`ifndef FORMAL
   a_one_alloc_per_crossing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |=> !i_close);
+`endif
+
   a_free_and_matched_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & matched_r) == '0);
   a_one_matched_entry_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_taken_r);
   a_grant_while_requesting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_grant || o_req);
   a_grant_finds_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> $onehot(read_select));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_grant || (read_select != '0 && (read_select & (read_select - 1'b1)) == '0));
   a_match_after_trigger :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_match |-> trigger_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_match || trigger_r);
+  a_list_counts_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_count_r == COUNT_W'($countones(matched_r)));
+  // Each grant reads the oldest matched entry, and a matched entry leaves
+  // the matched set only through its own grant
+  a_read_in_match_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !grant || (shadow_count_r != '0 && index_of(read_select) == shadow_order_r[0]));
+  a_matched_until_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~matched_r) == '0);
+  a_one_match_per_trigger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !trigger || (bcast_hits & (bcast_hits - 1'b1)) == '0);
+  a_expired_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !expire_r || (occupied & ~matched_r & ~alloc_select_r & stamp_match(expire_key_r)) == '0);
+  a_stamps_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unmatched_keys_equal == '0);
+
+`ifdef FORMAL
+  // Every queued index is a matched entry
+  for (genvar k = 0; k < BUFFER_DEPTH; k++) begin : g_order_check
+    a_order_matched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(shadow_count_r) || matched_r[shadow_order_r[k]]);
+  end
+
+  c_match :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_match);
+  c_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_record_valid && matched_r != '0);
+  c_expired :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) expire && bcast_hits != '0);
+  c_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow);
+  c_all_matched :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) matched_r == '1);
+`endif
 `endif
 
 endmodule

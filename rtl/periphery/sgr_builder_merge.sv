@@ -210,17 +210,18 @@ module sgr_builder_merge
     // Assertions
 `ifndef SYNTHESIS
     a_pop_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r || $onehot0(popping));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_r || (popping & (popping - 1'b1)) == '0);
     a_push_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !push || fifo_ready);
     a_plain_pop_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      take_valid && !speculative_r && !unpark_r |-> take_match);
+      !(take_valid && !speculative_r && !unpark_r) || take_match);
     a_no_pop_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !drain_r |-> (popping & parked_here) == '0);
+      drain_r || (popping & parked_here) == '0);
     a_park_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> !park_valid_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !park || !park_valid_r);
 `endif
   end
 
@@ -253,15 +254,24 @@ module sgr_builder_merge
 
   // Assertions
 `ifndef SYNTHESIS
+  logic enable_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_d_r <= 1'b0;
+    end else begin
+      enable_d_r <= i_enable;
+    end
+  end
+
   // The columns clear one cycle after the builder, so nothing arrives while
   // the drain pops of the last flush cycle are still out
   a_nothing_after_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drain_r && !i_flush |-> (i_col_valid & col_ready_r) == '0);
+    !(drain_r && !i_flush) || (i_col_valid & col_ready_r) == '0);
   a_pop_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_ready_r != '0 |-> drain_r || $past(
-      i_enable
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    col_ready_r == '0 || drain_r || enable_d_r);
   a_one_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (group_pop & (group_pop - 1'b1)) == '0);
   a_merged_slot :
