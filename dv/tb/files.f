@@ -7,4 +7,5 @@ dv/tb/sgr_pll_model.sv
 dv/tb/sgr_cmd_bfm.sv
 dv/tb/sgr_lane_rx.sv
 dv/tb/sgr_fe_bfm.sv
+dv/tb/sgr_cover.sv
 dv/tb/tb_top.sv

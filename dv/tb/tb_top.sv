@@ -185,5 +185,10 @@ module tb_top
 `include "sgr_tests.svh"
 `include "sgr_rate_tests.svh"
 `include "sgr_calib_tests.svh"
+`include "sgr_cover_tests.svh"
+
+  // Coverage tests
+  `SGR_TEST(lanes_ratio)
+  `SGR_TEST(commands)
 
 endmodule
