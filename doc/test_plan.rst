@@ -224,15 +224,66 @@ latency_change   An accepted decrease (400 to 100) after 400 crossings of hits, 
                  writes of 31 and MAX_LATENCY + 1, STATUS bit 1, its clear by global pulse and
                  CNT_LATENCY_REJECTS. Traffic at the end confirms the latency in force.
 queue_full       PRBS mode (CTRL bit 2) with the PRBS checked on the lanes, then 104 triggers
-                 on consecutive crossings each selecting one hit. Exactly 8 event words must
-                 enter the framer in PRBS mode. After PRBS mode ends and the receiver
-                 relocks, the queued events must come out in order, data events first and
-                 the rest dropped, the last with the lost flag, within the bounds above,
-                 and CNT_LOST, CNT_DROPPED and CNT_TRIGGERS must agree. Traffic afterwards
-                 continues the event numbers.
+                 on consecutive crossings each selecting one hit. No event word may enter the
+                 framer in PRBS mode. After PRBS mode ends and the receiver relocks, exactly
+                 64 events must come out in order, exactly 32 of them with data and the rest
+                 dropped, the last with the lost flag, and CNT_LOST, CNT_DROPPED and
+                 CNT_TRIGGERS must agree. Traffic afterwards continues the event numbers.
 stamp_wrap       Latency 511 over 3,200 crossings, with clusters and triggers on the two
                  crossings each side of every multiple of 512, so selected crossings fall on
                  both sides of every 9-bit stamp wrap and of the epoch bit.
+rate             The rate point. Every region gets a cluster with probability 0.8% per
+                 crossing (``+cluster_ppm``). A cluster lies inside one region: a seed pixel
+                 and each other pixel of its 2 x 2 block with probability one half, one phase
+                 for the cluster, and per pixel a pulse of exactly 9 T cycles, so ToT T is
+                 uniform in 1 to 15. Latency 400, and triggers at a mean of 3 MHz
+                 (``+trigger_khz``), with geometric gaps of mean 13.3 crossings, until
+                 ``+triggers`` (2,000) have been sent. Hits start 420 crossings before the
+                 first selected crossing, so every triggered crossing meets the buffers in
+                 their steady state. Full model comparison, then at least 99.9% of the hits
+                 in triggered crossings must be read out, and no trigger may be dropped or
+                 lost. The figures are printed (see Rate point).
+column_burst     Rate traffic in every region, and one random column with a cluster in each of
+                 its regions in ``BUFFER_DEPTH + 4`` consecutive crossings, all triggered, so
+                 each of its regions fills with matched records awaiting readout. Clusters keep
+                 arriving in that column every third crossing for 240 crossings, one in three
+                 of them triggered. The column FIFO and its credits back up while the builder
+                 merges every column. Full model comparison, with the overflow flag wherever
+                 a record may be lost.
+pixcfg           A capture after reset gives all-zero chains. A configuration written into
+                 one column, and one written into all columns, read back word by word over a
+                 full turn. After a load, random hits on every pixel: masked pixels make no
+                 hits, the others do. Capture, reads and writes of the chains during data
+                 taking leave the hits as they were, and a later load makes the new chains
+                 active.
+inject_sweep     Injection at all nine phases with delays 4, 5 and two random ones, each with
+                 the auto-trigger. Every enabled pixel that is not masked is in the internal
+                 event (tag 0) of its crossing, with the programmed phase and the ToT of the
+                 response length (9 to 140 cycles). ``o_inject`` is high for exactly one
+                 cycle, in the programmed crossing and phase, on the enabled pixels only,
+                 masked ones included. Also: delay 2 and phase 12 act as 4 and 8, a second
+                 injection frame while one is pending is ignored, an injection without the
+                 auto-trigger gives no event, and an external trigger on the auto-trigger's
+                 crossing gives one event with the external tag and the internal flag.
+selftrig         Hit-OR groups loaded through the chain, all four in use, with some masked
+                 pixels. Hits in one to three regions on crossings 1 to 5 apart, under two
+                 truth tables and with CTRL bit 4 off. Exactly the crossings whose hit-OR
+                 index is enabled give internal events L crossings later, with that
+                 crossing's hits. External triggers on some self-triggered crossings merge
+                 into one event.
+upsets           A flip of a random bit in each copy of each of the six TMR registers, in
+                 random order, while hits and triggers run, then one flip in each copy of
+                 SELFTRIG. Every register reads its written value, ``CNT_TMR_CORRECTIONS``
+                 counts one per flip, every event is exact, and global pulse bit 0 clears
+                 the counters.
+monitoring       Counter frames rotate 0x10 to 0x1C, only in service slots, at logical frames
+                 that are multiples of 64 after reset and spaced by 5, 4 (for 3), 17 and 64
+                 after writes, with none at ratio 0. Every counter but ``CNT_TRIGGERS`` reads
+                 0, which never decreases. Then 24 reads back to back while eight large
+                 events fill the link: the replies that arrive are in read order with the
+                 right values, and ``CNT_REPLY_DROPS`` counts the rest. The model expects no
+                 dropped reply, so this last part checks events against the model and the
+                 replies in the test.
 ================ ==============================================================================
 
 Configurations
@@ -242,7 +293,56 @@ The runs are listed in ``dv/tests/top.runs``. The first end-to-end build is
 4 x 4 regions with one lane, where every test runs, ``exact_hits`` at
 latencies 32, 100, 400 and 511. Striping and other sizes run at 8 x 4 regions
 with two lanes, 8 x 4 regions with four-entry buffers and a maximum latency
-of 63, and 4 x 8 regions with four lanes.
+of 63, and 4 x 8 regions with four lanes. The inject sweep and pixcfg also
+run at 8 x 4 regions with two lanes.
+
+The rate point runs at 48 x 40 regions with one lane, and the full size at
+96 x 80 regions with four lanes, both with 12-entry buffers and a maximum
+latency of 511. Each of these has one build, shared by its runs. A flat
+Verilator build pays for every region instance on its own, and at 48 x 40 it
+wrote 667 MB of C++ and held 4.3 GB before its compilation was stopped. These
+two builds therefore take ``dv/tests/hier.vc``, which makes ``sgr_column`` a
+hierarchical block. Every column shares one library of its regions, so
+adding columns costs little. The file passes an empty parameters file as
+well, because Verilator 5.052 uses the block's library in place of its
+parameterized instances only when one is given, and otherwise builds the
+column flat without a warning. With the block in use the top-level C++ calls
+the column library (``Vsgr_column_*``) and contains no region.
+
+A run can carry ``timeout=SECONDS`` among its arguments, which the runner
+takes as its own time limit instead of passing it on, and
+``run_tests.py --build-jobs`` sets the compile jobs of each build.
+
+Rate point
+~~~~~~~~~~
+
+The rate run ``top.rate_48x40`` (seed 21) passed on the tree of the first
+rate-test commit (RTL as before the region rework). It ran 252,700 cycles in
+406 s of CPU time (about 620 cycles a second) and 172 MB, on a heavily loaded
+machine, after a build of 4.5 minutes (238 s of CPU time, at most 0.77 GB in
+one process). These figures are printed by the run itself.
+
+====================================== ==========================================
+Figure                                 Result
+====================================== ==========================================
+Hits in triggered crossings            76,247 in 2,000 triggered crossings
+Hits read out                          76,246 (99.9987%, target 99.9%)
+Dropped, lost, incomplete triggers     0, 0, 0
+Events with the overflow flag          1
+``CNT_LOST_RECORDS``                   31 records over the run
+Truncated events                       0
+Peak event-queue occupancy             11 (from trigger decode to header arrival)
+Peak slot occupancy                    12 (from trigger decode to the next header)
+Peak column FIFO fill                  not observable at the ports
+Lane payload use                       74.5% (header and data frames of all
+                                       frames, first to last trigger)
+====================================== ==========================================
+
+The occupancies are read from the stream, so they include the link delay and
+are upper bounds. The full-size runs (``rate_96x80``, ``empty_latency_96x80``
+and ``column_burst_96x80``) have not completed yet. Their build was started
+twice but did not finish compiling on the loaded machine, so they have no
+result.
 
 Cover points
 ------------
@@ -279,22 +379,23 @@ Slot table full (dropped)          queue_full, and burst if the timing fills it
 Not covered here
 ----------------
 
-The top-level tests do not yet cover injection, the self-trigger, pixel
-configuration, TMR upsets, strobe errors and truncation past 1,024 records.
-The model does not predict strobe errors or dropped register reads
+The top-level tests do not yet cover strobe errors and truncation past 1,024
+records. The model does not predict strobe errors or dropped register reads
 (``CNT_STROBE_ERRORS`` and ``CNT_REPLY_DROPS`` are expected to stay 0), and it
 checks the position of service frames only through the counter rotation.
 
 Calibration and upset tests
 ---------------------------
 
-The calibration tests run in ``tb_top`` like the others. The front-end BFM
-answers every ``o_inject`` pulse with a discriminator pulse of a programmed
-length, so an injected pixel makes an ordinary hit with the crossing and phase
-of the pulse. Expected events, replies and injection pulses come from the
-reference model, which predicts the injection auto-triggers and self-triggers
-itself from the frames and hits, and the scoreboard checks them like any other
-event.
+The calibration, pixel configuration, upset and monitoring tests run in
+``tb_top`` like every other test and are checked against the same model. The
+front-end BFM answers every ``o_inject`` pulse with a discriminator pulse of
+a programmed length, so an injected pixel makes an ordinary hit with the
+crossing and phase of the pulse. The model predicts the injections and the
+self-triggers from the frames and hits, so a test never tells it which
+internal triggers to expect. The testbench also logs every cycle in which
+``o_inject`` is high, and fails if it is high from the fourth cycle of a reset
+on.
 
 A chain access keeps STATUS bit 3 set for up to 512 cycles, so the tests wait
 560 cycles after every PIXCFG_DATA access, load and capture, and every test
@@ -303,56 +404,13 @@ as 0. The chain at 4 rows is 136 bits, which is 8.5 words. A configuration is
 therefore written as 9 words with 8 pad bits in front, and a full turn of
 reads takes 17 words (272 bits), after which the chain is back where it was.
 
-======================= ===================================================================
-Test                    What it checks
-======================= ===================================================================
-pixcfg                  A capture after reset gives all-zero chains. A configuration
-                        written into one column, and one written into all columns, read
-                        back word by word over a full turn. After a load, random hits on
-                        every pixel: masked pixels make no hits, the others do. Capture,
-                        reads and writes of the chains during data taking leave the hits
-                        as they were, and a later load makes the new chains active.
-inject_sweep            Injection at all nine phases with delays 4, 5 and two random
-                        ones, each with the auto-trigger. Every enabled pixel that is not
-                        masked is in the internal event (tag 0) of its crossing, with the
-                        programmed phase and the ToT of the response length (9 to 140
-                        cycles). ``o_inject`` is high for exactly one cycle, in the
-                        programmed crossing and phase, on the enabled pixels only, masked
-                        ones included. Also: delay 2 and phase 12 act as 4 and 8, a
-                        second injection frame while one is pending is ignored, an
-                        injection without the auto-trigger gives no event, and an external
-                        trigger on the auto-trigger's crossing gives one event with the
-                        external tag and the internal flag.
-selftrig                Hit-OR groups loaded through the chain, all four in use, with some
-                        masked pixels. Hits in one to three regions on crossings 1 to 5
-                        apart, under two truth tables and with CTRL bit 4 off. Exactly the
-                        crossings whose hit-OR index is enabled give internal events L
-                        crossings later, with that crossing's hits. External triggers on
-                        some self-triggered crossings merge into one event.
-upsets                  A flip of a random bit in each copy of each of the six TMR
-                        registers, in random order, while hits and triggers run, then one
-                        flip in each copy of SELFTRIG. Every register reads its written
-                        value, ``CNT_TMR_CORRECTIONS`` counts one per flip, every event is
-                        exact, and global pulse bit 0 clears the counters.
-monitoring              Counter frames rotate 0x10 to 0x1C, only in service slots, at
-                        logical frames that are multiples of 64 after reset and spaced by
-                        5, 4 (for 3), 17 and 64 after writes, with none at ratio 0. Every
-                        counter but ``CNT_TRIGGERS`` reads 0, which never decreases.
-                        Then 24 reads back to back while eight large events fill the link:
-                        the replies that arrive are in read order with the right values,
-                        and ``CNT_REPLY_DROPS`` counts the rest.
-======================= ===================================================================
-
-The runs are listed in ``dv/tests/calib.runs``. Most are at 4 x 4 regions with
-one lane. The inject sweep also runs at latency 32 and, with pixcfg, at 8 x 4
-regions with two lanes.
-
 To deposit a flip, the test writes one copy (``copy0_r``, ``copy1_r`` or
 ``copy2_r``) of the register's ``sgr_tmr_reg`` instance in ``u_config`` by
-hierarchical reference, just after a clock edge. Verilator warns that the
-copy is written by two processes, which is expected. The flips are at least
-50 cycles apart, because the specification counts corrections per register
-and per cycle, and does not say how two registers in one cycle count.
+hierarchical reference, just after a clock edge, and gives the cycle to the
+model. Verilator warns that the copy is written by two processes, which is
+expected. The flips are at least 50 cycles apart, because the specification
+counts corrections per register and per cycle, and does not say how two
+registers in one cycle count.
 
 The lane receiver numbers the logical frames it decodes, leaving out
 alignment frames, so that the monitoring test can place each service frame in
