@@ -348,8 +348,8 @@ Oldest valid crossing
 ``V`` is a crossing count, compared modulo ``2^32`` (``s`` is older than ``V``
 when ``(s - V) mod 2^32 >= 2^31``).
 
-* Reset sets ``V`` to crossing 1. The end of a clear sets it to the crossing in
-  which the clear ends.
+* Reset sets ``V`` to crossing 1. The end of a clear sets it to the first
+  crossing after the clear (see Clear).
 * An accepted latency write at crossing ``t`` sets ``V`` to the later of ``V``
   and ``t - L_old + 1``.
 * Every crossing ``V`` advances to at least ``now - L - D_EXP``, so it never
@@ -368,8 +368,12 @@ Clear
 ~~~~~
 
 A clear empties every region buffer, column FIFO and the event builder. It
-starts within two cycles of the decode of its frame and ends with the 16th
-crossing that starts after that. Data events queued before the clear whose
+starts within two cycles of the decode of its frame. If the frame is decoded
+in cycle ``d``, the clear ends just before the 16th crossing that starts in
+cycle ``d + 10`` or later, and that crossing is the first one after the
+clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
+``d + 19`` and so on, the first crossing after the clear is the one that
+starts in cycle ``d + 145``. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
