@@ -632,6 +632,9 @@ several columns of the group still give one per cycle. For example, a column
 holding records 1 to 30 of slot 4 and then records of slot 5 is popped on 30
 consecutive cycles, and the 31st pop brings the first record of slot 5 into
 the park register, from where it is the first record merged for slot 5.
+At full size ``make synth`` maps the builder to 7,612 flip-flops and 49,672
+cells (7,183 square micrometres), most of the flip-flops in the group FIFOs
+and park registers, with 1,794 ps of slack at 2.78 ns.
 
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head or park register held a record of the slot, no pop
