@@ -25,13 +25,12 @@ def read_blocks(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split()
-        if len(fields) != 4 or fields[3] not in ("chip", "cost"):
+        if len(fields) != 3:
             raise FlowError(f"{path}: cannot parse '{line}'")
-        name, params, boxes, use = fields
+        name, params, boxes = fields
         blocks[name] = {
             "params": params,
             "boxes": [] if boxes == "-" else boxes.split(","),
-            "use": use,
         }
     return blocks
 
@@ -230,17 +229,20 @@ def read_port_delays(path):
     return delays
 
 
-def write_port_delays(path, budgets):
+def write_port_delays(path, budgets, assumed, parents):
+    """Rewrite the port delays of the children of the blocks just timed and keep the rest."""
     lines = [
         "# Port delays beyond the default, in ps: <block> <port> <input|output> <delay>",
         "# Written by syn/synth.py --write-port-delays from the parents' timing runs: an input",
         "# gets the latest arrival at that pin in its parent, an output the time its loads in",
         "# the parent need after it, both rounded up to 10 ps.",
     ]
-    for (block, port, kind), delay in sorted(budgets.items()):
-        rounded = int(-(-delay // 10) * 10)
-        if rounded > BOUNDARY_DELAY_PS:
-            lines.append(f"{block} {port} {kind} {rounded}")
+    delays = {key: delay for key, delay in assumed.items() if key[0] not in parents}
+    for key, delay in budgets.items():
+        delays[key] = int(-(-delay // 10) * 10)
+    for (block, port, kind), delay in sorted(delays.items()):
+        if delay > BOUNDARY_DELAY_PS:
+            lines.append(f"{block} {port} {kind} {delay}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -268,48 +270,48 @@ def cost_review(results, out_root):
                   "| Register | Flops |", "|---|---:|"]
         for name, count in sorted(groups.items(), key=lambda item: -item[1])[:12]:
             lines.append(f"| {name} | {count} |")
-    if "sgr_event_builder" in results and "sgr_fifo" in results:
+    if "sgr_event_builder" in results:
         groups = flop_groups(out_root / "sgr_event_builder" / "netlist.v")
-        buffer_flops = sum(count for name, count in groups.items()
-                           if re.match(r"u_merge\.g_column\[\d+\]\.u_buffer\.", name))
-        column_flops = sum(count for name, count in groups.items()
-                           if re.match(r"u_merge\.g_column\[\d+\]\.", name))
-        fifo = results["sgr_fifo"]
+        merged = {}
+        for name, count in groups.items():
+            key = re.sub(r"\[\d+\]", "[*]", name)
+            merged[key] = merged.get(key, 0) + count
+        column = sum(count for name, count in merged.items() if "g_column[*]" in name)
         builder = results["sgr_event_builder"]
-        lines += ["", "## Event builder column buffers", "",
-                  "| Item | Cells | Flops | Area |", "|---|---:|---:|---:|",
-                  f"| One two-entry buffer, on its own | {fifo['cells']} | {fifo['flops']} | "
-                  f"{fifo['area']:.1f} |",
-                  f"| {COLUMNS} buffers, on their own | {fifo['cells'] * COLUMNS} | "
-                  f"{fifo['flops'] * COLUMNS} | {fifo['area'] * COLUMNS:.1f} |",
-                  f"| Buffer flops in the event builder | | {buffer_flops} | |",
-                  f"| All per-column flops in the event builder | | {column_flops} | |",
-                  f"| Whole event builder | {builder['cells']} | {builder['flops']} | "
-                  f"{builder['area']:.1f} |"]
+        lines += ["", "## Event builder flops", "",
+                  f"{builder['flops']} flops and {builder['cells']} cells in the event builder, "
+                  f"of which {column} flops sit in per-column logic of the merge tree "
+                  f"(generate block g_column).", "",
+                  "| Register (all instances) | Flops |", "|---|---:|"]
+        for name, count in sorted(merged.items(), key=lambda item: -item[1])[:10]:
+            lines.append(f"| {name} | {count} |")
     return lines
 
 
-def write_report(blocks, results, over, assumed, out_root, complete, period, cores, wall):
+def write_report(results, over, assumed, out_root, complete, period, jobs, wall):
     lines = [
         "# Synthesis at the slow corner",
         "",
-        f"ASAP7 RVT, SS corner NLDM libraries, clock {period} ps, "
-        f"boundary delay {BOUNDARY_DELAY_PS} ps. Area in square micrometres. "
-        f"Measured by make synth in {wall / 60:.1f} minutes with {cores} parallel jobs.",
+        f"ASAP7 RVT cells, SS corner NLDM libraries, clock {period} ps, default port delay "
+        f"{BOUNDARY_DELAY_PS} ps. Area is in square micrometres. This run of make synth took "
+        f"{wall / 60:.1f} minutes with {jobs} parallel jobs on a {os.cpu_count()}-core machine.",
         "",
-        "| Block | Cells | Flops | Area | Worst slack (ps) | Depth | Worst path start | Worst path end "
-        "| Untimed |",
+        "Depth counts the cells on the worst path, a kept child counting as one. Untimed "
+        "counts endpoints without a constraint, which are constant bits (the column index "
+        "in each column record) and, at the top, the reset pins.",
+        "",
+        "| Block | Cells | Flops | Area | Worst slack (ps) | Depth | Worst path start "
+        "| Worst path end | Untimed |",
         "|---|---:|---:|---:|---:|---:|---|---|---:|",
     ]
     for name, result in results.items():
         worst = result["paths"][0]
-        lines.append(f"| {name} | {result['cells']} | {result['flops']} | {result['area']:.1f} | "
-                     f"{worst['slack']:.0f} | {worst['depth']} | {worst['start']} | {worst['end']} | "
-                     f"{result['untimed']} |")
+        lines.append(f"| {name} | {result['cells']} | {result['flops']} | "
+                     f"{result['area']:.1f} | {worst['slack']:.0f} | {worst['depth']} | "
+                     f"{worst['start']} | {worst['end']} | {result['untimed']} |")
 
     if complete:
-        periphery = [name for name in results if name not in ("sgr_region", "sgr_column")
-                     and blocks[name]["use"] == "chip"]
+        periphery = [name for name in results if name not in ("sgr_region", "sgr_column")]
         total = {}
         for key in ("cells", "flops", "area"):
             total[key] = (results["sgr_region"][key] * REGIONS +
@@ -369,8 +371,8 @@ def main():
             env = flow_environment()
             if args.name:
                 env["SYN_NETLIST_NAME"] = args.name
-            seconds = synthesize(args.netlist, {"params": args.params, "boxes": [], "use": "chip"}, env,
-                                 Path(args.out))
+            block = {"params": args.params, "boxes": []}
+            seconds = synthesize(args.netlist, block, env, Path(args.out))
         except FlowError as error:
             print(f"synth.py: {error}", file=sys.stderr)
             return 1
@@ -423,11 +425,12 @@ def main():
 
         assumed = read_port_delays(Path("syn/port_delays"))
         if args.write_port_delays:
-            write_port_delays(Path("syn/port_delays"), budgets)
+            children = {box for name in order for box in blocks[name]["boxes"]}
+            write_port_delays(Path("syn/port_delays"), budgets, assumed, children)
         over = {key: delay for key, delay in budgets.items()
                 if delay > assumed.get(key, BOUNDARY_DELAY_PS) + 10}
-        write_report(blocks, results, over, assumed, out_root, set(blocks) <= set(results), period, args.jobs,
-                     time.monotonic() - start)
+        write_report(results, over, assumed, out_root, set(blocks) <= set(results), period,
+                     args.jobs, time.monotonic() - start)
     except FlowError as error:
         print(f"make synth: {error}", file=sys.stderr)
         return 1
