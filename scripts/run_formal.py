@@ -76,7 +76,7 @@ def run(sby, task, timeout, workdir=None):
         handle.write(output)
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = done[-1] if done else ("TIMEOUT" if "TIMEOUT" in output else "ERROR")
-    failed = re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)
+    failed = sorted(set(re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)))
     return name, status, seconds, failed
 
 
@@ -114,7 +114,8 @@ def check_faults(args):
                    for n, row in enumerate(rows)]
         for row, future in zip(rows, futures):
             _, status, seconds, what = future.result()
-            ok = status == "FAIL" and any(row[4] in item for item in what)
+            # A failed induction step (UNKNOWN) also fails the proof
+            ok = status in ("FAIL", "UNKNOWN") and any(row[4] in item for item in what)
             caught += ok
             print(f"{'CAUGHT' if ok else 'MISSED'} {row[0]} {row[1]}: {row[3]} "
                   f"({status}, {seconds:.0f}s; {'; '.join(what[:3])})", flush=True)
@@ -173,11 +174,21 @@ def main():
         rows.append(f"| {name} | {title} | {mode} | {depth} | {verdict} ({status}) | "
                     f"{seconds:.0f} s | {note} |")
     total = time.time() - begin
-    with open(os.path.join(BUILD, "summary.md"), "w", encoding="utf-8") as handle:
+    summary = os.path.join(BUILD, "summary.md")
+    # A filtered run replaces its own rows and keeps the others
+    kept = {}
+    if args.filter and os.path.isfile(summary):
+        with open(summary, encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("| ") and not line.startswith("| Proof"):
+                    kept[line.split("|")[1].strip()] = line.rstrip("\n")
+    for row in rows:
+        kept[row.split("|")[1].strip()] = row
+    with open(summary, "w", encoding="utf-8") as handle:
         handle.write("| Proof | Unit and parameters | Mode | Depth | Result | Time | Note |\n")
         handle.write("|---|---|---|---|---|---|---|\n")
-        handle.write("\n".join(rows) + "\n\n")
-        handle.write(f"Wall time {total:.0f} s with {args.jobs} jobs.\n")
+        handle.write("\n".join(kept[name] for name in sorted(kept)) + "\n\n")
+        handle.write(f"Last run: {len(rows)} proofs, wall time {total:.0f} s with {args.jobs} jobs.\n")
     print(f"{len(jobs) - failed} passed or known, {failed} failed, {total:.0f} s")
     return 0 if failed == 0 else 1
 
