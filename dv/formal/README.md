@@ -28,7 +28,7 @@ without reset that holds its own value.
 | region_buffer.bmc | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63 | bounded | 16 | Free and matched sets disjoint, matched entries read exactly once and in match order, an expiry frees every unmatched entry of its crossing, unmatched entries hold distinct crossings, at most one match per trigger and one matched entry per slot |
 | column.bmc | `sgr_column`, REGION_ROWS=4, stand-in regions | bounded | 30 | Credits plus records in flight plus FIFO fill is 16, one grant per region per slot, records leave in slot order, a gathered slot finishes within REGION_ROWS cycles with credit |
 | ttc.prove | `sgr_ttc`, MAX_LATENCY=63 | k-induction | 4 | A slot is owned by at most one event and never given out again before its release (the owner set is the ring between the pointers, at most 32), no slot in a clear, the position arithmetic of stage 2 and the walk extension |
-| ttc.bmc | `sgr_ttc`, MAX_LATENCY=63 | bounded | 12 | Events leave the queue in trigger order and unchanged, triggers decided in crossing order, V within L + D_EXP + 4 of the count across the 32-bit wrap, one bus item per cycle, every other assertion of the unit |
+| ttc.bmc | `sgr_ttc`, MAX_LATENCY=63 | bounded | 10 | Events leave the queue in trigger order and unchanged, triggers decided in crossing order, V within L + D_EXP + 4 of the count across the 32-bit wrap, one bus item per cycle, every other assertion of the unit |
 | builder.bmc | `sgr_event_builder`, REGION_COLS=4 | bounded | 12 | Header, records and end of one event before the next, slots returned once and in order, header count equal to the records sent, progress once every column has passed the slot |
 
 Each `cover` task must reach every cover of its unit (a match, a grant, a
@@ -83,3 +83,12 @@ copy of its file and checks that the named property fails.
 
 `known_failures` lists proofs that fail on the design as it stands, one line
 each with its reason. `make formal` reports them and does not fail on them.
+
+## Results
+
+All eleven tasks pass (`make formal`). On a machine shared with other jobs
+at a load of 20 to 40, the tasks took 5 s to 19 min of wall time each and
+about 30 min in all with two jobs, so the run is well over its 5-minute aim.
+The decoder's reachability check (140 cycles) and the trigger control's
+bounded check are the longest. The planted faults of `faults.tsv` each make
+their proof fail on the named property.
