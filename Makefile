@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test elab coverage formal mutants symbols clean
+.PHONY: all lint lint-full test elab coverage formal mutants symbols synth gate pnr clean
 
 all: lint elab test
 
@@ -73,11 +73,45 @@ coverage:
 formal:
 	python3 scripts/run_formal.py --jobs $(JOBS)
 
+# Runs outside CI. BLOCKS=sgr_region,sgr_column limits the run to those blocks.
+BLOCKS ?=
+SYNTH_JOBS ?= 2
+SYNTH_FLAGS ?=
+
+synth:
+	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS)
+
+# Runs outside CI: the flat 4 x 4, one-lane netlist from X in Icarus and the
+# exact-hit test on it in Verilator
+gate:
+	dv/gate/run
+
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
 symbols:
 	python3 scripts/gen_symbols.py rtl/pkg/sgr_symbol_pkg.sv
+
+# Layout on ASAP7 through the OpenROAD flow, outside CI. The region is
+# hardened first because the matrix slice places it as a macro. The column
+# arbiter and tally also run alone at the full 80 rows, and the periphery
+# units follow smallest first.
+PNR_UNITS := timing inject cmd_decoder config hit_encoder framer event_builder ttc
+PNR_RUNS := region column_arbiter column_tally $(PNR_UNITS) slice
+PNR_CORES ?= 3
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@mkdir -p build/pnr
+	@for run in $(PNR_RUNS); do \
+	  target=finish; \
+	  if [ $$run = region ]; then target=generate_abstract; fi; \
+	  echo "pnr $$run"; \
+	  env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $$FLOW_HOME/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$run/config.mk NUM_CORES=$(PNR_CORES) $$target \
+	    > build/pnr/$$run.log 2>&1 || echo "pnr $$run failed (build/pnr/$$run.log)"; \
+	done
+	python3 syn/pnr/check_reports.py build/pnr $(PNR_RUNS)
 
 clean:
 	rm -rf build

@@ -613,11 +613,13 @@ splits the columns into groups of 8 and looks straight at the column FIFO
 heads (``i_col_valid`` and the slot of ``i_col_record``). In each group a
 round-robin arbiter (``sgr_builder_rr``) picks one column whose head has the
 current slot and raises its ``o_col_ready`` in the next cycle, which is the
-pop. The record is taken in that cycle into a three-entry group FIFO, and a
+pop. The record is taken in that cycle into a two-entry group FIFO, and a
 second round-robin arbiter takes one record per cycle from the group FIFOs.
 The pop is registered, so no combinational path runs out to a column and back
 in one cycle. A group grants only while its FIFO has room for the records
-already on their way, and records beyond 1024 are drained and dropped.
+already on their way, counting the record that the second arbiter takes in
+the same cycle, so two entries keep one record per cycle going. Records
+beyond 1024 are drained and dropped.
 
 A column whose head is being popped shows that same head for one more cycle,
 so a plain arbiter could pop it only every other cycle. We let the arbiter pop
@@ -834,10 +836,10 @@ one-item-per-cycle rules of the bus and the item FIFO.
 Simulation and layout
 ---------------------
 
-The region dominates the cost of the matrix. Yosys counts about 2,550
-flip-flops and 9,200 generic cells in one region at depth 12, before
-technology mapping, and more than half of the flip-flops hold the per-pixel
-phase and ToT of the twelve entries. The full matrix has 7,680 regions.
+The region dominates the cost of the matrix. ``make synth`` maps one region
+at depth 12 to 2,069 flip-flops and 11,465 ASAP7 cells (1,620 square
+micrometres), and three quarters of the flip-flops hold the per-pixel phase
+and ToT of the twelve entries. The full matrix has 7,680 regions.
 
 Both tools pay per region instance, so the builds are arranged around it.
 

@@ -140,10 +140,14 @@ module sgr_region_buffer
 
   // Matched entry of the read slot
   // There is at most one, since a slot belongs to one trigger and a region
-  // holds one record per crossing.
+  // holds one record per crossing. The compare is skipped while nothing is
+  // matched, to keep simulation cheap.
   always_comb begin
-    for (int e = 0; e < BUFFER_DEPTH; e++) begin
-      read_select[e] = matched_r[e] && (key_mem[e][SLOT_W-1:0] == i_read_slot);
+    read_select = '0;
+    if (matched_r != '0) begin
+      for (int e = 0; e < BUFFER_DEPTH; e++) begin
+        read_select[e] = matched_r[e] && (key_mem[e][SLOT_W-1:0] == i_read_slot);
+      end
     end
   end
 
