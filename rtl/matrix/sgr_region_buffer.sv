@@ -188,31 +188,20 @@ module sgr_region_buffer
   // pulses that are still high at the marker take that step, and they keep a
   // pointer and write their final count later. The ToT of a pixel that did
   // not fire is stored as it comes, since its phase code marks it unused.
+  // Each store has one indexed write, which keeps simulation cheap.
   always_ff @(posedge i_clk) begin
     if (alloc) begin
-      for (int e = 0; e < BUFFER_DEPTH; e++) begin
-        if (alloc_select[e]) begin
-          key_mem[e]   <= i_close_stamp[KEY_W-1:0];
-          phase_mem[e] <= coded_phases(i_phase, i_hitmap);
-          tot_mem[e]   <= i_tot;
-        end
-      end
+      key_mem[alloc_index]   <= i_close_stamp[KEY_W-1:0];
+      phase_mem[alloc_index] <= coded_phases(i_phase, i_hitmap);
+      tot_mem[alloc_index]   <= i_tot;
     end
-    if (trigger) begin
-      for (int e = 0; e < BUFFER_DEPTH; e++) begin
-        if (bcast_hits[e]) begin
-          key_mem[e] <= KEY_W'(i_bcast.slot);
-        end
-      end
+    if (trigger && bcast_hits != '0) begin
+      key_mem[index_of(bcast_hits)] <= KEY_W'(i_bcast.slot);
     end
-    // Written per entry, so that no pointer value past the last entry
-    // implies storage
     if (|tot_write) begin
-      for (int e = 0; e < BUFFER_DEPTH; e++) begin
-        for (int p = 0; p < REGION_PIXELS; p++) begin
-          if (tot_write[p] && pointer_r[p] == index_t'(e)) begin
-            tot_mem[e][p] <= i_tot[p] + tot_t'(i_tot_step[p]);
-          end
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        if (tot_write[p]) begin
+          tot_mem[pointer_r[p]][p] <= i_tot[p] + tot_t'(i_tot_step[p]);
         end
       end
     end
