@@ -837,7 +837,7 @@ Simulation and layout
 ---------------------
 
 The region dominates the cost of the matrix. ``make synth`` maps one region
-at depth 12 to 2,069 flip-flops and 11,465 ASAP7 cells (1,620 square
+at depth 12 to 2,069 flip-flops and 11,856 ASAP7 cells (1,651 square
 micrometres), and three quarters of the flip-flops hold the per-pixel phase
 and ToT of the twelve entries. The full matrix has 7,680 regions.
 
