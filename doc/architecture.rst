@@ -302,8 +302,12 @@ Clear
 
 The column base sees clear one cycle after the matrix input. While it is
 high, the read control returns to slot 0 with full credit, the arbiter and
-the FIFO are flushed and no trigger is counted. Grants already on their way
-up are not recalled, and the records they produce are dropped at the base.
+the FIFO are flushed and no trigger is counted. Every slot pointer of the
+column (read, matched and passed) is cleared whole, wrap bit included, and so
+is the event builder's next-slot pointer. The first data event after a clear
+therefore finds the builder and every column at slot 0 of the same ring turn.
+Grants already on their way up are not recalled, and the records they produce
+are dropped at the base.
 
 Crossing timing
 ---------------
