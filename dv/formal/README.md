@@ -86,9 +86,9 @@ each with its reason. `make formal` reports them and does not fail on them.
 
 ## Results
 
-All eleven tasks pass (`make formal`). On a machine shared with other jobs
-at a load of 20 to 40, the tasks took 5 s to 19 min of wall time each and
-about 30 min in all with two jobs, so the run is well over its 5-minute aim.
-The decoder's reachability check (140 cycles) and the trigger control's
-bounded check are the longest. The planted faults of `faults.tsv` each make
-their proof fail on the named property.
+All eleven tasks pass (`make formal`). The last full run took 428 s of wall
+time with two jobs on a machine shared with other jobs at a load of about 20,
+so the run is over its 5-minute aim. The decoder's reachability check (140
+cycles, 325 s) and the trigger control's bounded check (234 s) are the
+longest. The planted faults of `faults.tsv` each make their proof fail on the
+named property.
