@@ -541,19 +541,20 @@ module sgr_column
 `ifndef SYNTHESIS
   logic [REGION_ROWS-1:0] granted_rows_r;
   slot_ptr_t seen_ptr_r;
-  logic popped_r;
-  slot_t popped_slot_r;
+  logic [SLOT_W:0] popped_back_r;
+  logic [SLOT_W:0] pop_back;
   logic [ROW_W:0] enabled_r;
   logic hold_r;
   col_record_t hold_record_r;
   slot_ptr_t passed_last_r;
 
+  assign pop_back = {1'b0, SLOT_W'(read_ptr_r[SLOT_W-1:0] - o_record.slot)};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       granted_rows_r <= '0;
       seen_ptr_r <= '0;
-      popped_r <= 1'b0;
-      popped_slot_r <= '0;
+      popped_back_r <= (SLOT_W + 1)'(SLOTS);
       enabled_r <= '0;
     end else begin
       if (gather) begin
@@ -564,9 +565,11 @@ module sgr_column
       if (base_trigger) begin
         seen_ptr_r <= seen_ptr_r + 1'b1;
       end
+      // How far the last record out lies behind the read slot, up to SLOTS
       if (pop) begin
-        popped_r <= 1'b1;
-        popped_slot_r <= o_record.slot;
+        popped_back_r <= pop_back + (SLOT_W + 1)'(slot_done);
+      end else if (slot_done && popped_back_r != (SLOT_W + 1)'(SLOTS)) begin
+        popped_back_r <= popped_back_r + 1'b1;
       end
       if (gather) begin
         enabled_r <= '0;
@@ -618,11 +621,10 @@ module sgr_column
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !push || SLOT_PTR_W'(down_slot_r[0] - passed_ptr_r[SLOT_W-1:0])
         <= SLOT_PTR_W'(read_ptr_r - passed_ptr_r));
-  // Records leave between the last one out and the slot being read
+  // A record never lies further behind the read slot than the one before it
   a_records_in_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    !(pop && popped_r) || SLOT_W'(o_record.slot - popped_slot_r)
-        <= SLOT_W'(read_ptr_r[SLOT_W-1:0] - popped_slot_r));
+    !pop || pop_back <= popped_back_r);
   a_slot_finishes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     !granting_r || 32'(enabled_r) <= REGION_ROWS);
@@ -662,7 +664,7 @@ module sgr_column
   cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_done && granted_rows_r != '0);
   c_two_slots_out :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop && popped_r && o_record.slot != popped_slot_r);
+    pop && pop_back < popped_back_r && popped_back_r != (SLOT_W + 1)'(SLOTS));
   c_grant_under_backpressure :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) grant && o_valid && !i_ready);
 `endif
