@@ -112,11 +112,10 @@ Dropped event                    Accepted only where 32 earlier data events may 
 Event queue full                 A trigger that could find 64 events queued is a model error.
 Clear                            Data events whose header may not have left at the clear may be
                                  whole, cut short or header-only dropped. Triggers selecting
-                                 crossings older than the clear's ``V`` are incomplete. ``V`` is 16
-                                 crossings after the crossing of the clear's decode, and one
-                                 crossing either way is accepted only where the decode phase leaves
-                                 it open (phase 0, or phase 7 and 8). Injection frames and hit-OR
-                                 marks at the end of a clear are model errors.
+                                 crossings older than the clear's ``V`` are incomplete. ``V`` is 17
+                                 crossings after the crossing of the clear's decode at every
+                                 decode phase, as the specification's clear rule gives. Injection
+                                 frames and hit-OR marks at the end of a clear are model errors.
 Latency write                    Surely rejected when the last event's header arrives more than
                                  300 cycles after the write or an internal trigger is pending, and
                                  surely accepted when every earlier trigger and header is at least

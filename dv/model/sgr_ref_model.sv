@@ -860,16 +860,15 @@ package sgr_model_pkg;
     endfunction
 
     function void start_clear(longint c0, longint unsigned decode);
-      // The clear starts up to two cycles after its decode, which can fall in
-      // the next crossing, and the crossing of its first cycle may or may not
-      // count as one that starts after it.
+      // The first crossing after the clear is the 16th that starts in cycle
+      // decode + 10 or later. Whatever the phase, the first of those is two
+      // crossings after the decode's own, so V is that crossing plus 17.
       clear_t clear;
-      int unsigned phase = int'((decode - crossing0_cycle) % PHASES);
       clear.decode_cycle = decode;
       clear.crossing = crossing_of(decode);
       clear.last_crossing = c0 + 3;
-      clear.v_lo = clear.crossing + CLEAR_CROSSINGS - ((phase == 0) ? 1 : 0);
-      clear.v_hi = clear.crossing + CLEAR_CROSSINGS + ((phase >= PHASES - 2) ? 1 : 0);
+      clear.v_lo = clear.crossing + CLEAR_CROSSINGS + 1;
+      clear.v_hi = clear.v_lo;
       clears.push_back(clear);
       v_lo = clear.v_lo;
       v_hi = clear.v_hi;

@@ -541,20 +541,22 @@ module sgr_column
 `ifndef SYNTHESIS
   logic [REGION_ROWS-1:0] granted_rows_r;
   slot_ptr_t seen_ptr_r;
-  logic [SLOT_W:0] popped_back_r;
-  logic [SLOT_W:0] pop_back;
+  logic push_ahead;
+  logic pushed_ahead_r;
+  slot_ptr_t ahead_base_r;
   logic [ROW_W:0] enabled_r;
   logic hold_r;
   col_record_t hold_record_r;
   slot_ptr_t passed_last_r;
 
-  assign pop_back = {1'b0, SLOT_W'(read_ptr_r[SLOT_W-1:0] - o_record.slot)};
+  // The FIFO keeps push order, so records leave in slot order when they enter
+  // in it. A push lies in the read window of at most two slots, passed and read.
+  assign push_ahead = push && (down_slot_r[0] != passed_ptr_r[SLOT_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       granted_rows_r <= '0;
       seen_ptr_r <= '0;
-      popped_back_r <= (SLOT_W + 1)'(SLOTS);
       enabled_r <= '0;
     end else begin
       if (gather) begin
@@ -564,12 +566,6 @@ module sgr_column
       end
       if (base_trigger) begin
         seen_ptr_r <= seen_ptr_r + 1'b1;
-      end
-      // How far the last record out lies behind the read slot, up to SLOTS
-      if (pop) begin
-        popped_back_r <= pop_back + (SLOT_W + 1)'(slot_done);
-      end else if (slot_done && popped_back_r != (SLOT_W + 1)'(SLOTS)) begin
-        popped_back_r <= popped_back_r + 1'b1;
       end
       if (gather) begin
         enabled_r <= '0;
@@ -583,9 +579,19 @@ module sgr_column
     if (!i_rst_n) begin
       hold_r <= 1'b0;
       hold_record_r <= '0;
+      pushed_ahead_r <= 1'b0;
+      ahead_base_r <= '0;
       passed_last_r <= '0;
     end else begin
       hold_r <= o_valid && !i_ready && !clear;
+      if (clear) begin
+        pushed_ahead_r <= 1'b0;
+      end else if (push_ahead) begin
+        pushed_ahead_r <= 1'b1;
+        ahead_base_r <= passed_ptr_r;
+      end else if (ahead_base_r != passed_ptr_r) begin
+        pushed_ahead_r <= 1'b0;
+      end
       hold_record_r <= o_record;
       passed_last_r <= clear ? '0 : passed_ptr_r;
     end
@@ -621,10 +627,10 @@ module sgr_column
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !push || SLOT_PTR_W'(down_slot_r[0] - passed_ptr_r[SLOT_W-1:0])
         <= SLOT_PTR_W'(read_ptr_r - passed_ptr_r));
-  // A record never lies further behind the read slot than the one before it
+  // No record of the passed slot enters after one of the slot being read
   a_records_in_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    !pop || pop_back <= popped_back_r);
+    !(push && pushed_ahead_r && ahead_base_r == passed_ptr_r) || push_ahead);
   a_slot_finishes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     !granting_r || 32'(enabled_r) <= REGION_ROWS);
@@ -662,9 +668,9 @@ module sgr_column
   cover property (@(posedge i_clk) disable iff (!i_rst_n) grant);
   c_slot_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_done && granted_rows_r != '0);
-  c_two_slots_out :
+  c_two_slots_in :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop && pop_back < popped_back_r && popped_back_r != (SLOT_W + 1)'(SLOTS));
+    push && !push_ahead && read_ptr_r != passed_ptr_r);
   c_grant_under_backpressure :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) grant && o_valid && !i_ready);
 `endif
