@@ -164,6 +164,16 @@ def main():
         if not os.path.isfile(os.path.join(ROOT, source)):
             failures.append(f"dv/coverage/exclusions names a missing file: {source}")
 
+    # A module that no instrumented run elaborated has no points at all
+    for base, _, names in os.walk(os.path.join(ROOT, "rtl")):
+        for name in names:
+            path = os.path.join(base, name)
+            source = os.path.relpath(path, ROOT)
+            with open(path, encoding="utf-8") as handle:
+                has_module = any(line.startswith("module ") for line in handle)
+            if has_module and source not in lines and source not in branches:
+                failures.append(f"no coverage points for {source}: no instrumented run elaborates it")
+
     table = []
     for source in sorted(set(lines) | set(branches)):
         line_hit = sum(1 for c in lines[source].values() if c)
