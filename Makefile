@@ -63,10 +63,12 @@ elab:
 
 # Every test build is instrumented, and each run writes its own coverage file
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+	python3 scripts/run_tests.py --jobs $(JOBS)
 
-# Merges what the last make test wrote; fails on missing data, a figure below target or a cover point not hit
+# The regression again with every build instrumented, then the merge; fails on
+# missing data, a figure below target or a cover point not hit
 coverage:
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
 	python3 scripts/coverage.py
 
 # SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md

@@ -54,15 +54,15 @@ def unit_files():
 def candidate_lines(path):
     """Lines of logic: outside assertions, comments and declarations."""
     lines = []
-    in_assert = False
+    depth = 0
     with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             code = text.split("//", 1)[0].rstrip()
-            if re.match(r"\s*`ifndef SYNTHESIS", code):
-                in_assert = True
-            if in_assert:
+            if re.match(r"\s*`ifndef SYNTHESIS", code) or (depth and re.match(r"\s*`if", code)):
+                depth += 1
+            if depth:
                 if re.match(r"\s*`endif", code):
-                    in_assert = False
+                    depth -= 1
                 continue
             if not code.strip() or re.match(r"\s*(logic|input|output|localparam|parameter|typedef|"
                                              r"module|import|endmodule|end|begin|else|default)\b",
