@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test elab coverage formal mutants symbols synth gate pnr clean
+.PHONY: all lint lint-full test test-full elab coverage formal mutants symbols synth gate pnr clean
 
 all: lint elab test
 
@@ -62,13 +62,20 @@ elab:
 	done
 
 # Every test build is instrumented, and each run writes its own coverage file
+# The full-size runs take over half an hour on two cores, so they have their
+# own target outside CI
+FULL_RUNS := _96x80$$
+
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS)
+	python3 scripts/run_tests.py --jobs $(JOBS) '^(?!.*$(FULL_RUNS))'
+
+test-full:
+	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'
 
 # The regression again with every build instrumented, then the merge; fails on
 # missing data, a figure below target or a cover point not hit
 coverage:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
 	python3 scripts/coverage.py
 
 # SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md

@@ -184,3 +184,51 @@ These are the faults that were shown with a case.
      - low
      - The specification now states it.
      - ``inject`` unit test.
+
+Review of the area and accounting changes
+-----------------------------------------
+
+Three parts of the plan changed after synthesis: the region reads matched
+entries by slot instead of from a match-order list, the merge tree pops the
+column FIFO heads directly instead of buffering two records per column, and the
+event queue and slots are accounted at the event builder, which takes no event
+in PRBS mode. A reviewer who had only the requirements and the plan worked
+cases through these parts and through the empty-event latency budget. The
+region change and the latency budget gave no case. These did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan did not say what a clear does to the wrap bits of the column
+       read pointers and of the builder's slot pointer. With the builder at
+       slot 30 and a column already at slot 0 of the next ring turn, the
+       first event after a clear would never count as passed, and the readout
+       would stop.
+     - high
+     - The RTL already clears every column slot pointer and the builder's
+       next-slot pointer whole, wrap bit included. The architecture document
+       now states it.
+     - Top-level ``clear_4x4`` (two clears under traffic). It passes. A clear
+       placed after the 40th data event, with a column two slots ahead of the
+       builder, is not a separate run yet.
+   * - The specification says a clear cancels a pending injection and starts
+       within two cycles of its decode, but gives no exact cut-off. An
+       injection that falls six cycles after the clear's decode still fires,
+       because its strobe left the injection unit before the clear started.
+     - low
+     - None yet. The specification must give the cut-off to the cycle.
+     - Not covered. Listed in the README's known issues.
+   * - While a group holds a record in its park register, the arbiter pops a
+       column of the group that still has records of the current slot only
+       every other cycle, so 20 records of one column take 40 cycles.
+     - low
+     - None yet. Showing the entry behind each column head to the arbiter
+       would let it pop twice in a row only for a record of the current slot,
+       and the park register could go.
+     - Not covered. Listed in the README's known issues. The rate point still
+       reads out every record (see the README).

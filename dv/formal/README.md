@@ -26,7 +26,7 @@ without reset that holds its own value.
 | decoder.prove | `sgr_cmd_decoder` | k-induction | 12 | No frame or trigger while unlocked, no trigger from a frame whose symbols are not both in the table, 32 consecutive sync frames lock and fewer than 32 never do, 8 consecutive corrupted frames lose lock and a loss needs 8 bad frames or 8 slips |
 | decoder.reach | `sgr_cmd_decoder` | bounded, refuted | 140 | A trigger frame is acted on after lock (reachability of the lock and trigger cases) |
 | region_buffer.bmc | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63 | bounded | 16 | Free and matched sets disjoint, matched entries read exactly once and in match order, an expiry frees every unmatched entry of its crossing, unmatched entries hold distinct crossings, at most one match per trigger and one matched entry per slot |
-| column.bmc | `sgr_column`, REGION_ROWS=4, stand-in regions | bounded | 30 | Credits plus records in flight plus FIFO fill is 16, one grant per region per slot, records leave in slot order, a gathered slot finishes within REGION_ROWS cycles with credit |
+| column.bmc | `sgr_column`, REGION_ROWS=4, stand-in regions | bounded | 30 | Credits plus records in flight plus FIFO fill is 16, one grant per region per slot, records enter the FIFO in slot order (so they leave in it), a gathered slot finishes within REGION_ROWS cycles with credit |
 | ttc.prove | `sgr_ttc`, MAX_LATENCY=63 | k-induction | 4 | A slot is owned by at most one event and never given out again before its release (the owner set is the ring between the pointers, at most 32), no slot in a clear, the position arithmetic of stage 2 and the walk extension |
 | ttc.bmc | `sgr_ttc`, MAX_LATENCY=63 | bounded | 10 | Events leave the queue in trigger order and unchanged, triggers decided in crossing order, V within L + D_EXP + 4 of the count across the 32-bit wrap, one bus item per cycle, every other assertion of the unit |
 | builder.bmc | `sgr_event_builder`, REGION_COLS=4 | bounded | 12 | Header, records and end of one event before the next, slots returned once and in order, header count equal to the records sent, progress once every column has passed the slot |
