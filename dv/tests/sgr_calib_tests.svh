@@ -597,6 +597,8 @@ task automatic flip_copy(int unsigned reg_index, int unsigned copy_index, int un
   int unsigned width;
   @(posedge clk);
   #1;
+  // The flat netlist has no copy registers to deposit into
+`ifndef SGR_NETLIST
   case ({reg_index[2:0], copy_index[1:0]})
     {3'd0, 2'd0}: `SGR_FLIP(u_dut.u_config.u_latency.copy0_r)
     {3'd0, 2'd1}: `SGR_FLIP(u_dut.u_config.u_latency.copy1_r)
@@ -618,6 +620,10 @@ task automatic flip_copy(int unsigned reg_index, int unsigned copy_index, int un
     {3'd5, 2'd2}: `SGR_FLIP(u_dut.u_config.u_pixcfg_ctrl.copy2_r)
     default: fail("no such TMR copy");
   endcase
+`else
+  flipped = 0;
+  fail("upset deposits need the RTL copy registers");
+`endif
 endtask
 
 `undef SGR_FLIP
