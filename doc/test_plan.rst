@@ -315,33 +315,31 @@ takes as its own time limit instead of passing it on, and
 Rate point
 ~~~~~~~~~~
 
-The rate run ``top.rate_48x40`` (seed 21) passed on the tree of the first
-rate-test commit (RTL as before the region rework). It ran 252,700 cycles in
-406 s of CPU time (about 620 cycles a second) and 172 MB, on a heavily loaded
-machine, after a build of 4.5 minutes (238 s of CPU time, at most 0.77 GB in
-one process). These figures are printed by the run itself.
+The rate run ``top.rate_48x40`` (seed 21) runs in ``make test``. On the RTL
+as released it ran about 256,000 cycles in 986 s on the 8-core machine, about 260
+cycles a second, and printed these figures.
 
 ====================================== ==========================================
 Figure                                 Result
 ====================================== ==========================================
-Hits in triggered crossings            76,247 in 2,000 triggered crossings
-Hits read out                          76,246 (99.9987%, target 99.9%)
+Hits in triggered crossings            74,658 in 2,000 triggered crossings
+Hits read out                          74,655 (99.996%, target 99.9%)
 Dropped, lost, incomplete triggers     0, 0, 0
 Events with the overflow flag          1
-``CNT_LOST_RECORDS``                   31 records over the run
+``CNT_LOST_RECORDS``                   57 records over the run
 Truncated events                       0
 Peak event-queue occupancy             11 (from trigger decode to header arrival)
 Peak slot occupancy                    12 (from trigger decode to the next header)
 Peak column FIFO fill                  not observable at the ports
-Lane payload use                       74.5% (header and data frames of all
+Lane payload use                       72.1% (header and data frames of all
                                        frames, first to last trigger)
 ====================================== ==========================================
 
 The occupancies are read from the stream, so they include the link delay and
-are upper bounds. The full-size runs (``rate_96x80``, ``empty_latency_96x80``
-and ``column_burst_96x80``) have not completed yet. Their build was started
-twice but did not finish compiling on the loaded machine, so they have no
-result.
+are upper bounds. The three full-size runs (``rate_96x80``,
+``empty_latency_96x80`` and ``column_burst_96x80``) take longer than the
+regression can afford on two cores, so they run from ``make test-full``
+instead of ``make test``.
 
 Cover points
 ------------
@@ -418,9 +416,9 @@ its slot.
 Coverage
 --------
 
-``make test`` builds every testbench with Verilator line, branch and user
-coverage, and each run writes its own data file under ``build/coverage/data``.
-``make coverage`` merges the files of the last regression with
+``make coverage`` runs the regression of ``make test`` again with every
+testbench built for Verilator line, branch and user coverage, and each run
+writes its own data file under ``build/coverage/data``. It then merges them with
 ``verilator_coverage`` and reports each file of ``rtl/`` in
 ``build/coverage/summary.md``, with annotated sources in
 ``build/coverage/annotated``. It fails when a run's data is missing or older
