@@ -125,8 +125,9 @@ layout (see known issues).
 
 Each line is a check that is not met, not run or not built, with its reason.
 
+- `top.column_burst_96x80` fails: the runner stopped it at its one-hour limit with no result (it is in `dv/known_failures`). The full-size design simulates at about 35 cycles a second, so it is not yet known whether the run is only slow or the readout stalls under the column-heavy burst. The column-heavy case is covered at unit level by the column test of full regions behind a slow FIFO, which passes.
 - CI takes about an hour on two cores (see Measured results), twice the half hour it aims at.
-- The three 96 x 80 runs (`top.rate_96x80`, `top.empty_latency_96x80`, `top.column_burst_96x80`) run from `make test-full`, not in CI, because each takes about 16 minutes after a 150 s build (`rate_96x80` 965 s, `empty_latency_96x80` 980 s on the 8-core machine), and `column_burst_96x80` had run for 38 minutes without finishing when this was written. Together they would bring the two-core CI close to its 120-minute limit. `column_burst_96x80` has no result yet.
+- The three 96 x 80 runs (`top.rate_96x80`, `top.empty_latency_96x80`, `top.column_burst_96x80`) run from `make test-full`, not in CI, because each takes about 16 minutes after a 150 s build (`rate_96x80` 965 s, `empty_latency_96x80` 980 s on the 8-core machine), and `column_burst_96x80` was stopped by the runner's one-hour limit. Together they would take the two-core CI past its 120-minute limit.
 - `make coverage` is built but has not been run over the whole regression. An instrumented top-level build takes about three times as long as a plain one, and the one attempt on the loaded development machine did not finish. Over the 62 unit runs it measured 98.3% of lines and 99.7% of branches. The 103 cover points of `dv/coverage/cover_points` have not been checked, so the target is not in CI yet.
 - Verilator `-Wall` at 96 x 80 (`make lint-full`) needs more than 19.5 GB and was stopped there, on a machine of 24 GB. At 48 x 40 it is clean (749 s, 9.7 GB), after it found a fill literal in a top-level reset assertion that was over its replication limit, which is fixed. slang reads every build whole, and CI's Verilator lint covers the 96 x 4 and 4 x 80 builds.
 - Layout is incomplete. The region's detailed route was killed when the machine ran out of memory after 65 minutes, and its restart was stopped unfinished, so the region macro and the 4 x 8 slice have no result. The trigger control, hit encoder, framer and event builder runs were not finished. The column arbiter misses hold by 0.24 ps at the fast corner after one attempt. `make pnr` has never run end to end as one target.
