@@ -61,7 +61,6 @@ elab:
 	    check -assert" < /dev/null; \
 	done
 
-# Every test build is instrumented, and each run writes its own coverage file
 # The full-size runs take over half an hour on two cores, so they have their
 # own target outside CI
 FULL_RUNS := _96x80$$
