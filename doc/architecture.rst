@@ -283,8 +283,12 @@ entered the matrix in cycle ``m`` are counted into ``o_col_count`` in cycle
 ``m + MATCH_COUNT_DELAY``, with ``o_count_valid``. The column reads one slot at
 a time in slot order, up to the newest matched slot, and ``o_col_passed`` is
 the slot pointer (slot plus wrap bit) below which every record is in the
-column FIFO. Records leave the FIFO in slot order. ``o_count_valid`` is the
-matrix input's trigger bit delayed by ``MATCH_COUNT_DELAY``.
+column FIFO. Records leave the FIFO in slot order. Next to the head
+(``o_valid``, ``o_record``) the column shows the valid bit and the slot of
+the entry behind it (``o_next_valid``, ``o_next_slot``), straight from the
+FIFO registers, so that the event builder can pop a column on consecutive
+cycles. ``o_count_valid`` is the matrix input's trigger bit delayed by
+``MATCH_COUNT_DELAY``.
 
 The matrix (``sgr_matrix``) adds the column overflow counts through a
 pipelined adder tree (``sgr_column_sum``) and ORs the hit-OR lines, once per
@@ -626,24 +630,23 @@ the same cycle, so two entries keep one record per cycle going. Records
 beyond 1024 are drained and dropped.
 
 A column whose head is being popped shows that same head for one more cycle,
-so a plain arbiter could pop it only every other cycle. We let the arbiter pop
-it again at once without seeing the record behind. If that record belongs to
-a later slot, it goes into the group's park register and stands for the head
-of its column, which is not popped again until the parked record has been
-taken in its own event. A group with a parked record pops no column twice in a
-row, so one column alone then gives one record every other cycle, while
-several columns of the group still give one per cycle. For example, a column
-holding records 1 to 30 of slot 4 and then records of slot 5 is popped on 30
-consecutive cycles, and the 31st pop brings the first record of slot 5 into
-the park register, from where it is the first record merged for slot 5.
-At full size ``make synth`` maps the builder to 7,612 flip-flops and 49,672
-cells (7,183 square micrometres), most of the flip-flops in the group FIFOs
-and park registers, with 1,794 ps of slack at 2.78 ns.
+so an arbiter that saw only the heads could pop it only every other cycle.
+Each column FIFO therefore also shows the valid bit and the slot of the entry
+behind its head (``i_col_next_valid`` and ``i_col_next_slot``). While a column
+is being popped, its request comes from that entry instead of the head, so
+the column is popped again in the next cycle only when the entry behind
+belongs to the current slot. One column alone gives one record per cycle,
+and a record of a later slot is never taken early. It stays at the head of
+its column until its own event. For example, take slot 4 with column 1
+holding one record of slot 4 and then one of slot 5, and column 0 of the
+same group receiving 20 records of slot 4 one per cycle. Column 1 is popped
+once, column 0 is popped on 20 consecutive cycles as its records arrive, and
+the 21 records leave the builder in 22 cycles, the extra cycle being the
+wait for column 0's first record.
 
 The event ends when all columns have passed its slot and, in the cycle
-before, no column head or park register held a record of the slot, no pop
-was on its way and the group FIFOs were empty, and the group FIFOs are still
-empty. A column keeps its records in slot order, so once it has passed the
+before, no column head held a record of the slot, no pop was on its way and
+the group FIFOs were empty, and the group FIFOs are still empty. A column keeps its records in slot order, so once it has passed the
 slot any record of that slot still in its FIFO is at its head or behind a head
 of the same slot. The builder keeps the wrap bit of the current slot itself,
 and a column has passed it when ``o_col_passed`` minus the slot pointer is 1
@@ -661,8 +664,7 @@ mode the encoder can stay stalled for the whole clear, and the slot pointer
 of the cut event would then match records of the new slot ring. While clear
 is high the builder pops and drops every column record (which covers the
 cycles before the columns see the clear), flushes the sum pipeline, the count
-FIFO, the group FIFOs and the park registers, and treats each event it takes
-as header-only.
+FIFO and the group FIFOs, and treats each event it takes as header-only.
 
 In PRBS mode (``i_hold``, CTRL bit 2) the builder takes no event, so every
 event keeps its queue entry and its slot. The input is registered, so

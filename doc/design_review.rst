@@ -227,8 +227,11 @@ region change and the latency budget gave no case. These did.
        column of the group that still has records of the current slot only
        every other cycle, so 20 records of one column take 40 cycles.
      - low
-     - None yet. Showing the entry behind each column head to the arbiter
-       would let it pop twice in a row only for a record of the current slot,
-       and the park register could go.
-     - Not covered. Listed in the README's known issues. The rate point still
-       reads out every record (see the README).
+     - Each column FIFO shows the slot and valid bit of the entry behind its
+       head. A column being popped is popped again at once only when that
+       entry belongs to the current slot, so no later record is taken early,
+       and the park registers are gone.
+     - ``builder`` unit test at 4 to 96 columns with this case at slot 4
+       (column 1 with one record of slot 4 and one of slot 5, column 0 with 20
+       records of slot 4 one per cycle). The 21 records take 22 cycles, where
+       the old merge took 41. It passes.

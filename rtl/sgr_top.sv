@@ -80,6 +80,8 @@ module sgr_top
   matrix_ctrl_t matrix_ctrl;
   logic [REGION_COLS-1:0] col_valid;
   col_record_t [REGION_COLS-1:0] col_record;
+  logic [REGION_COLS-1:0] col_next_valid;
+  slot_t [REGION_COLS-1:0] col_next_slot;
   logic [REGION_COLS-1:0] col_ready;
   slot_ptr_t [REGION_COLS-1:0] col_passed;
   logic col_count_valid;
@@ -255,20 +257,22 @@ module sgr_top
       .BUFFER_DEPTH(BUFFER_DEPTH),
       .MAX_LATENCY (MAX_LATENCY)
   ) u_matrix (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_ctrl         (matrix_ctrl),
-      .i_disc         (i_disc),
-      .o_inject       (o_inject),
-      .o_cfg_dout     (cfg_dout),
-      .o_col_valid    (col_valid),
-      .o_col_record   (col_record),
-      .i_col_ready    (col_ready),
-      .o_col_passed   (col_passed),
-      .o_count_valid  (col_count_valid),
-      .o_col_count    (col_count),
-      .o_summary_valid(summary_valid),
-      .o_summary      (summary)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_ctrl          (matrix_ctrl),
+      .i_disc          (i_disc),
+      .o_inject        (o_inject),
+      .o_cfg_dout      (cfg_dout),
+      .o_col_valid     (col_valid),
+      .o_col_record    (col_record),
+      .o_col_next_valid(col_next_valid),
+      .o_col_next_slot (col_next_slot),
+      .i_col_ready     (col_ready),
+      .o_col_passed    (col_passed),
+      .o_count_valid   (col_count_valid),
+      .o_col_count     (col_count),
+      .o_summary_valid (summary_valid),
+      .o_summary       (summary)
   );
 
   // Event builder
@@ -284,6 +288,8 @@ module sgr_top
       .o_event_ready       (event_ready),
       .i_col_valid         (col_valid),
       .i_col_record        (col_record),
+      .i_col_next_valid    (col_next_valid),
+      .i_col_next_slot     (col_next_slot),
       .o_col_ready         (col_ready),
       .i_col_passed        (col_passed),
       .i_count_valid       (col_count_valid),

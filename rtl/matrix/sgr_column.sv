@@ -25,6 +25,8 @@ module sgr_column
     output logic                                         o_cfg_dout,
     output logic                                         o_valid,
     output col_record_t                                  o_record,
+    output logic                                         o_next_valid,
+    output slot_t                                        o_next_slot,
     input  logic                                         i_ready,
     output slot_ptr_t                                    o_passed,
     output logic         [              COL_COUNT_W-1:0] o_count,
@@ -130,6 +132,8 @@ module sgr_column
   logic pop;
   logic fifo_ready;
   logic [FIFO_W-1:0] fifo_data;
+  logic [FIFO_W-1:0] fifo_next;
+  logic [FIFO_W-SLOT_W-1:0] next_rest_unused;
   logic [$clog2(COL_FIFO_DEPTH):0] fifo_count;
 
   logic [SEGMENTS-1:0][HITOR_LINES-1:0] hitor_local;
@@ -414,17 +418,22 @@ module sgr_column
       .WIDTH(FIFO_W),
       .DEPTH(COL_FIFO_DEPTH)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(clear),
-      .i_valid(push),
-      .i_data ({down_slot_r[0], down_row_r[0], down_record_r[0]}),
-      .o_ready(fifo_ready),
-      .o_valid(o_valid),
-      .o_data (fifo_data),
-      .i_ready(i_ready),
-      .o_count(fifo_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (clear),
+      .i_valid     (push),
+      .i_data      ({down_slot_r[0], down_row_r[0], down_record_r[0]}),
+      .o_ready     (fifo_ready),
+      .o_valid     (o_valid),
+      .o_data      (fifo_data),
+      .i_ready     (i_ready),
+      .o_next_valid(o_next_valid),
+      .o_next_data (fifo_next),
+      .o_count     (fifo_count)
   );
+
+  // Only the slot of the entry behind the head goes to the event builder
+  assign {o_next_slot, next_rest_unused} = fifo_next;
 
   // Record decode
   // Regions and FIFO keep a phase code per pixel, and a code from PHASES up

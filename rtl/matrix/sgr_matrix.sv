@@ -19,6 +19,8 @@ module sgr_matrix
     output logic [REGION_COLS-1:0] o_cfg_dout,
     output logic [REGION_COLS-1:0] o_col_valid,
     output col_record_t [REGION_COLS-1:0] o_col_record,
+    output logic [REGION_COLS-1:0] o_col_next_valid,
+    output slot_t [REGION_COLS-1:0] o_col_next_slot,
     input logic [REGION_COLS-1:0] i_col_ready,
     output slot_ptr_t [REGION_COLS-1:0] o_col_passed,
     output logic o_count_valid,
@@ -51,20 +53,22 @@ module sgr_matrix
         .COUNT_DELAY  (MATCH_COUNT_DELAY),
         .SUMMARY_DELAY(COLUMN_SUMMARY_DELAY)
     ) u_column (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_col_index(COL_W'(column)),
-        .i_ctrl     (i_ctrl),
-        .i_disc     (i_disc[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
-        .o_inject   (o_inject[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
-        .o_cfg_dout (o_cfg_dout[column]),
-        .o_valid    (o_col_valid[column]),
-        .o_record   (o_col_record[column]),
-        .i_ready    (i_col_ready[column]),
-        .o_passed   (o_col_passed[column]),
-        .o_count    (o_col_count[column]),
-        .o_overflows(column_overflows[column]),
-        .o_hitor    (column_hitor[column])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_col_index (COL_W'(column)),
+        .i_ctrl      (i_ctrl),
+        .i_disc      (i_disc[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
+        .o_inject    (o_inject[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
+        .o_cfg_dout  (o_cfg_dout[column]),
+        .o_valid     (o_col_valid[column]),
+        .o_record    (o_col_record[column]),
+        .o_next_valid(o_col_next_valid[column]),
+        .o_next_slot (o_col_next_slot[column]),
+        .i_ready     (i_col_ready[column]),
+        .o_passed    (o_col_passed[column]),
+        .o_count     (o_col_count[column]),
+        .o_overflows (column_overflows[column]),
+        .o_hitor     (column_hitor[column])
     );
   end
 

@@ -1,11 +1,10 @@
 // Merge tree of the event builder. In each group of columns a round-robin
 // arbiter looks at the column FIFO heads and sends a registered pop to one
 // column per cycle, and the record is taken into a two-entry group FIFO in
-// the next cycle. A column whose head is being popped can be popped again
-// right away before we see the record behind it, so one column alone still
-// gives one record per cycle. Such a record may belong to a later slot, and
-// then it waits in the group's park register until its slot comes. A second
-// round-robin arbiter takes one record per cycle from the group FIFOs.
+// the next cycle. A column whose head is being popped is requested again at
+// once only when the entry behind that head belongs to the current slot, so
+// one column alone gives one record per cycle and no record is taken early.
+// A second round-robin arbiter takes one record per cycle from the group FIFOs.
 module sgr_builder_merge
   import sgr_pkg::*;
 #(
@@ -19,6 +18,8 @@ module sgr_builder_merge
     input  slot_t                         i_slot,
     input  logic        [REGION_COLS-1:0] i_col_valid,
     input  col_record_t [REGION_COLS-1:0] i_col_record,
+    input  logic        [REGION_COLS-1:0] i_col_next_valid,
+    input  slot_t       [REGION_COLS-1:0] i_col_next_slot,
     output logic        [REGION_COLS-1:0] o_col_ready,
     output logic                          o_pending,
     output logic                          o_empty,
@@ -34,6 +35,7 @@ module sgr_builder_merge
 
   logic [REGION_COLS-1:0] col_ready_r;
   logic [REGION_COLS-1:0] head_match;
+  logic [REGION_COLS-1:0] next_match;
   logic drain_r;
   logic [GROUPS-1:0] group_valid;
   logic [GROUPS-1:0] group_pop;
@@ -43,6 +45,7 @@ module sgr_builder_merge
 
   for (genvar x = 0; x < REGION_COLS; x++) begin : g_column
     assign head_match[x] = i_col_valid[x] && (i_col_record[x].slot == i_slot);
+    assign next_match[x] = i_col_next_valid[x] && (i_col_next_slot[x] == i_slot);
   end
 
   // Pops issued during a flush drain the columns, and their records are dropped
@@ -61,51 +64,31 @@ module sgr_builder_merge
     localparam int unsigned FIRST = g * GROUP_COLS;
     localparam int unsigned WIDTH = (FIRST + GROUP_COLS <= REGION_COLS) ? GROUP_COLS :
         REGION_COLS - FIRST;
-    localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
     logic [WIDTH-1:0] popping;
-    logic [WIDTH-1:0] parked_here;
     logic [WIDTH-1:0] request;
     logic [WIDTH-1:0] grant;
     logic room;
     logic [GROUP_COUNT_W-1:0] load;
-    logic park_match;
-    logic speculate_ok;
-    logic speculative_r;
-    logic unpark_r;
-    logic park_valid_r;
-    logic [INDEX_W-1:0] park_index_r;
-    col_record_t park_record_r;
-    logic [INDEX_W-1:0] pop_index;
     logic taken;
     logic take_valid;
     col_record_t take_record;
-    logic take_match;
     logic push;
-    logic park;
     logic fifo_ready;
     logic [GROUP_COUNT_W-1:0] fifo_count;
+    logic group_next_valid_unused;
+    col_record_t group_next_unused;
 
     assign popping = col_ready_r[FIRST+:WIDTH];
 
-    // Requests. A column whose head is being popped this cycle may be popped
-    // again only while the park register is free, because the record behind
-    // that head is unseen and can belong to a later slot.
-    assign park_match = park_valid_r && (park_record_r.slot == i_slot);
-    assign speculate_ok = !park_valid_r;
+    // Requests. A column being popped still shows the head that leaves, so
+    // it asks again only for the entry behind it.
+    assign request = (popping & next_match[FIRST+:WIDTH]) | (~popping & head_match[FIRST+:WIDTH]);
+
     // Room counts the record the group level takes this cycle, so that a
     // two-entry FIFO keeps one record per cycle going
-    assign load = fifo_count + GROUP_COUNT_W'(popping != '0) + GROUP_COUNT_W'(unpark_r) -
-        GROUP_COUNT_W'(group_pop[g]);
+    assign load = fifo_count + GROUP_COUNT_W'(popping != '0) - GROUP_COUNT_W'(group_pop[g]);
     assign room = (load < GROUP_COUNT_W'(GROUP_DEPTH));
-
-    always_comb begin
-      for (int unsigned k = 0; k < WIDTH; k++) begin
-        parked_here[k] = park_valid_r && (park_index_r == INDEX_W'(k));
-        request[k] = parked_here[k] ? park_match && !unpark_r :
-            head_match[FIRST+k] && (!popping[k] || speculate_ok);
-      end
-    end
 
     sgr_builder_rr #(
         .WIDTH(WIDTH)
@@ -119,29 +102,14 @@ module sgr_builder_merge
 
     assign taken = i_enable && room && !i_flush && (grant != '0);
 
-    always_comb begin
-      pop_index = '0;
-      for (int unsigned k = 0; k < WIDTH; k++) begin
-        if (popping[k]) begin
-          pop_index = INDEX_W'(k);
-        end
-      end
-    end
-
     // Registered pops, one column per cycle, or every column while flushing
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         col_ready_r[FIRST+:WIDTH] <= '0;
-        speculative_r <= 1'b0;
-        unpark_r <= 1'b0;
       end else if (i_flush) begin
         col_ready_r[FIRST+:WIDTH] <= '1;
-        speculative_r <= 1'b0;
-        unpark_r <= 1'b0;
       end else begin
-        col_ready_r[FIRST+:WIDTH] <= (taken && ((grant & parked_here) == '0)) ? grant : '0;
-        speculative_r <= taken && ((grant & popping) != '0);
-        unpark_r <= taken && ((grant & parked_here) != '0);
+        col_ready_r[FIRST+:WIDTH] <= taken ? grant : '0;
       end
     end
 
@@ -153,61 +121,38 @@ module sgr_builder_merge
           take_record = take_record | i_col_record[FIRST+k];
         end
       end
-      take_valid = ((popping & i_col_valid[FIRST+:WIDTH]) != '0) && !drain_r;
-      if (unpark_r) begin
-        take_record = park_record_r;
-        take_valid  = 1'b1;
-      end
     end
 
-    assign take_match = (take_record.slot == i_slot);
-    assign push = take_valid && !i_flush && (take_match || !speculative_r);
-    assign park = take_valid && !i_flush && !take_match && speculative_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_flush) begin
-        park_valid_r <= 1'b0;
-        park_index_r <= '0;
-      end else if (park) begin
-        park_valid_r <= 1'b1;
-        park_index_r <= pop_index;
-      end else if (unpark_r) begin
-        park_valid_r <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (park) begin
-        park_record_r <= take_record;
-      end
-    end
+    assign take_valid = ((popping & i_col_valid[FIRST+:WIDTH]) != '0) && !drain_r;
+    assign push = take_valid && !i_flush;
 
     sgr_fifo #(
         .WIDTH(RECORD_BITS),
         .DEPTH(GROUP_DEPTH)
     ) u_fifo (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_flush),
         .i_valid(push),
-        .i_data (take_record),
+        .i_data(take_record),
         .o_ready(fifo_ready),
         .o_valid(group_valid[g]),
-        .o_data (group_record[g]),
+        .o_data(group_record[g]),
         .i_ready(group_pop[g]),
+        .o_next_valid(group_next_valid_unused),
+        .o_next_data(group_next_unused),
         .o_count(fifo_count)
     );
 
     assign group_empty[g] = (fifo_count == '0);
 
     // Once every column has passed the slot, any record of it left is at a
-    // column head, in the park register, on its way in or in the group FIFO
+    // column head, on its way in or in the group FIFO
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
         group_busy_r[g] <= 1'b0;
       end else begin
-        group_busy_r[g] <= (head_match[FIRST+:WIDTH] != '0) || park_match || (popping != '0) ||
-            unpark_r || !group_empty[g];
+        group_busy_r[g] <= (head_match[FIRST+:WIDTH] != '0) || (popping != '0) || !group_empty[g];
       end
     end
 
@@ -218,14 +163,9 @@ module sgr_builder_merge
       drain_r || (popping & (popping - 1'b1)) == '0);
     a_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !push || fifo_ready);
-    a_plain_pop_matches :
+    a_pop_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      !(take_valid && !speculative_r && !unpark_r) || take_match);
-    a_no_pop_parked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_r || (popping & parked_here) == '0);
-    a_park_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !park || !park_valid_r);
+      !take_valid || take_record.slot == i_slot);
 `endif
   end
 

@@ -20,6 +20,8 @@ module sgr_event_builder
     output logic                                            o_event_ready,
     input  logic         [REGION_COLS-1:0]                  i_col_valid,
     input  col_record_t  [REGION_COLS-1:0]                  i_col_record,
+    input  logic         [REGION_COLS-1:0]                  i_col_next_valid,
+    input  slot_t        [REGION_COLS-1:0]                  i_col_next_slot,
     output logic         [REGION_COLS-1:0]                  o_col_ready,
     input  slot_ptr_t    [REGION_COLS-1:0]                  i_col_passed,
     input  logic                                            i_count_valid,
@@ -55,6 +57,8 @@ module sgr_event_builder
   logic [EVENT_COUNT_W-1:0] count_head;
   logic count_pop;
   logic [$clog2(SLOTS):0] count_level;
+  logic count_next_valid_unused;
+  logic [EVENT_COUNT_W-1:0] count_next_unused;
 
   sgr_builder_sum #(
       .REGION_COLS(REGION_COLS)
@@ -72,16 +76,18 @@ module sgr_event_builder
       .WIDTH(EVENT_COUNT_W),
       .DEPTH(SLOTS)
   ) u_count_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_clear),
-      .i_valid(sum_valid),
-      .i_data (sum),
-      .o_ready(count_ready),
-      .o_valid(count_valid),
-      .o_data (count_head),
-      .i_ready(count_pop),
-      .o_count(count_level)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_valid     (sum_valid),
+      .i_data      (sum),
+      .o_ready     (count_ready),
+      .o_valid     (count_valid),
+      .o_data      (count_head),
+      .i_ready     (count_pop),
+      .o_next_valid(count_next_valid_unused),
+      .o_next_data (count_next_unused),
+      .o_count     (count_level)
   );
 
   // Event selection
@@ -192,19 +198,21 @@ module sgr_event_builder
   sgr_builder_merge #(
       .REGION_COLS(REGION_COLS)
   ) u_merge (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_clear),
-      .i_enable    (merge_enable),
-      .i_slot      (current_ptr_r[SLOT_W-1:0]),
-      .i_col_valid (i_col_valid),
-      .i_col_record(i_col_record),
-      .o_col_ready (col_ready),
-      .o_pending   (merge_pending),
-      .o_empty     (merge_empty),
-      .o_valid     (merge_valid),
-      .o_record    (merge_record),
-      .i_ready     (merge_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_clear),
+      .i_enable        (merge_enable),
+      .i_slot          (current_ptr_r[SLOT_W-1:0]),
+      .i_col_valid     (i_col_valid),
+      .i_col_record    (i_col_record),
+      .i_col_next_valid(i_col_next_valid),
+      .i_col_next_slot (i_col_next_slot),
+      .o_col_ready     (col_ready),
+      .o_pending       (merge_pending),
+      .o_empty         (merge_empty),
+      .o_valid         (merge_valid),
+      .o_record        (merge_record),
+      .i_ready         (merge_ready)
   );
 
   assign o_col_ready = i_rst_n ? col_ready : '0;
@@ -268,6 +276,8 @@ module sgr_event_builder
   logic item_push;
   enc_item_t item;
   logic [$clog2(ITEM_DEPTH):0] item_level_unused;
+  logic item_next_valid_unused;
+  enc_item_t item_next_unused;
 
   always_comb begin
     item = '0;
@@ -290,16 +300,18 @@ module sgr_event_builder
       .WIDTH($bits(enc_item_t)),
       .DEPTH(ITEM_DEPTH)
   ) u_item_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(item_push),
-      .i_data (item),
-      .o_ready(item_ready),
-      .o_valid(o_item_valid),
-      .o_data (o_item),
-      .i_ready(i_item_ready),
-      .o_count(item_level_unused)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (1'b0),
+      .i_valid     (item_push),
+      .i_data      (item),
+      .o_ready     (item_ready),
+      .o_valid     (o_item_valid),
+      .o_data      (o_item),
+      .i_ready     (i_item_ready),
+      .o_next_valid(item_next_valid_unused),
+      .o_next_data (item_next_unused),
+      .o_count     (item_level_unused)
   );
 
   // Slot return and counters

@@ -52,12 +52,16 @@ module sgr_framer
   link_word_t word_head;
   logic word_pop;
   logic [WORD_COUNT_W-1:0] word_count;
+  logic word_next_valid_unused;
+  link_word_t word_next_unused;
 
   logic reply_fifo_ready;
   logic reply_fifo_valid;
   reply_t reply_head;
   logic reply_pop;
   logic [REPLY_COUNT_W-1:0] reply_count;
+  logic reply_next_valid_unused;
+  reply_t reply_next_unused;
   logic reply_drop_r;
 
   logic [N_LANES-1:0][FRAME_W-1:0] frames;
@@ -109,15 +113,17 @@ module sgr_framer
       .WIDTH($bits(link_word_t)),
       .DEPTH(WORD_FIFO_DEPTH)
   ) u_word_fifo (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(i_word_valid),
-      .i_data (i_word),
+      .i_data(i_word),
       .o_ready(word_fifo_ready),
       .o_valid(word_fifo_valid),
-      .o_data (word_head),
+      .o_data(word_head),
       .i_ready(word_pop),
+      .o_next_valid(word_next_valid_unused),
+      .o_next_data(word_next_unused),
       .o_count(word_count)
   );
 
@@ -129,15 +135,17 @@ module sgr_framer
       .WIDTH($bits(reply_t)),
       .DEPTH(REPLY_FIFO_DEPTH)
   ) u_reply_fifo (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(i_reply_valid),
-      .i_data (i_reply),
+      .i_data(i_reply),
       .o_ready(reply_fifo_ready),
       .o_valid(reply_fifo_valid),
-      .o_data (reply_head),
+      .o_data(reply_head),
       .i_ready(reply_pop),
+      .o_next_valid(reply_next_valid_unused),
+      .o_next_data(reply_next_unused),
       .o_count(reply_count)
   );
 

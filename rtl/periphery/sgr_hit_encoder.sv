@@ -312,6 +312,8 @@ module sgr_hit_encoder
   logic out_push;
   link_word_t out_word;
   logic [$clog2(OUT_DEPTH):0] out_count_unused;
+  logic out_next_valid_unused;
+  link_word_t out_next_unused;
 
   assign out_push = take_header || (advance && pack_word_valid);
 
@@ -329,15 +331,17 @@ module sgr_hit_encoder
       .WIDTH($bits(link_word_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(out_push),
-      .i_data (out_word),
+      .i_data(out_word),
       .o_ready(advance),
       .o_valid(o_word_valid),
-      .o_data (o_word),
+      .o_data(o_word),
       .i_ready(i_word_ready),
+      .o_next_valid(out_next_valid_unused),
+      .o_next_data(out_next_unused),
       .o_count(out_count_unused)
   );
 

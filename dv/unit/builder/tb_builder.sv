@@ -11,6 +11,9 @@ module tb_builder;
   localparam int unsigned READ_SETTLE = 12;
   localparam int unsigned CLEAR_CYCLES = CLEAR_CROSSINGS * PHASES;
   localparam int unsigned HEADER_LATENCY_MAX = 6;
+  localparam int unsigned REVIEW_SLOT = 4;
+  localparam int unsigned REVIEW_RECORDS = 20;
+  localparam int unsigned REVIEW_OVERHEAD = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +24,8 @@ module tb_builder;
   logic event_ready;
   logic [REGION_COLS-1:0] col_valid = '0;
   col_record_t [REGION_COLS-1:0] col_record = '0;
+  logic [REGION_COLS-1:0] col_next_valid = '0;
+  slot_t [REGION_COLS-1:0] col_next_slot = '0;
   logic [REGION_COLS-1:0] col_ready;
   slot_ptr_t [REGION_COLS-1:0] col_passed = '0;
   logic count_valid = 1'b0;
@@ -47,6 +52,8 @@ module tb_builder;
       .o_event_ready       (event_ready),
       .i_col_valid         (col_valid),
       .i_col_record        (col_record),
+      .i_col_next_valid    (col_next_valid),
+      .i_col_next_slot     (col_next_slot),
       .o_col_ready         (col_ready),
       .i_col_passed        (col_passed),
       .i_count_valid       (count_valid),
@@ -74,6 +81,7 @@ module tb_builder;
   // Handshakes sampled at the rising edge
   logic [REGION_COLS-1:0] popped = '0;
   logic event_taken = 1'b0;
+  event_entry_t event_taken_entry;
   logic hold_last = 1'b0;
   logic taken_on_hold = 1'b0;
   logic item_taken = 1'b0;
@@ -86,6 +94,7 @@ module tb_builder;
   always @(posedge clk) begin
     popped <= col_ready & col_valid;
     event_taken <= event_valid && event_ready;
+    event_taken_entry <= event_entry;
     hold_last <= hold;
     taken_on_hold <= event_valid && event_ready && hold_last;
     item_taken <= item_valid && item_ready;
@@ -121,6 +130,9 @@ module tb_builder;
   col_record_t fifo[REGION_COLS][$];
   int unsigned column_gen[REGION_COLS];
   int unsigned column_wait[REGION_COLS];
+  bit column_held[REGION_COLS];
+  int unsigned feed_left[REGION_COLS];
+  longint unsigned feed_from[REGION_COLS];
   slot_ptr_t alloc_ptr = '0;
   slot_ptr_t release_ptr = '0;
   int unsigned next_event_num = 0;
@@ -148,6 +160,10 @@ module tb_builder;
   bit measure_latency = 1'b0;
   longint unsigned first_record_cycle = 0;
   longint unsigned last_record_cycle = 0;
+  longint unsigned event_span = 0;
+  int unsigned event_records = 0;
+  longint unsigned take_cycle = 0;
+  event_entry_t take_entry;
 
   // Trigger requests from the stimulus
   typedef struct {
@@ -182,6 +198,17 @@ module tb_builder;
     requests.push_back(r);
   endfunction
 
+  function automatic void request_two(int unsigned first, int unsigned first_records,
+                                      int unsigned second, int unsigned second_records);
+    request_t r;
+    r.header_only  = 1'b0;
+    r.count_offset = 0;
+    foreach (r.per_column[x]) r.per_column[x] = 0;
+    r.per_column[first]  = first_records;
+    r.per_column[second] = second_records;
+    requests.push_back(r);
+  endfunction
+
   function automatic void model_reset();
     queue.delete();
     sent.delete();
@@ -194,6 +221,8 @@ module tb_builder;
       fifo[x].delete();
       column_gen[x]  = 0;
       column_wait[x] = 0;
+      column_held[x] = 1'b0;
+      feed_left[x]   = 0;
     end
     alloc_ptr = '0;
     release_ptr = '0;
@@ -347,6 +376,8 @@ module tb_builder;
                want
                ));
         if (current.data && !current_cut && current.sum != current.records) internal_expected++;
+        event_span = (forwarded != 0) ? last_record_cycle - first_record_cycle + 1 : 0;
+        event_records = forwarded;
         if (current_cut && current.data) cut_events++;
         in_event = 1'b0;
         events_done++;
@@ -362,7 +393,11 @@ module tb_builder;
     end else begin
       // Handshakes of the last rising edge
       if (taken_on_hold) fail("event taken while held");
-      if (event_taken) sent.push_back(queue.pop_front());
+      if (event_taken) begin
+        sent.push_back(queue.pop_front());
+        take_cycle = cycle;
+        take_entry = event_taken_entry;
+      end
       for (int x = 0; x < REGION_COLS; x++) if (popped[x]) void'(fifo[x].pop_front());
       if (item_taken) check_item(item_seen);
       if (truncated_seen) truncated_count++;
@@ -421,11 +456,20 @@ module tb_builder;
         end
       end
 
-      // Columns read their slots in order, each at its own pace
+      // Columns read their slots in order, each at its own pace. A held column
+      // is fed by the test, one record per cycle from its feed cycle.
       for (int x = 0; x < REGION_COLS; x++) begin
         int unsigned g;
         g = column_gen[x];
-        if (column_clear_left == 0 && g < trigger_cycle.size() &&
+        if (column_held[x]) begin
+          if (feed_left[x] != 0 && cycle >= feed_from[x] && pending[x].size() != 0 &&
+              fifo[x].size() < COL_FIFO_DEPTH) begin
+            fifo[x].push_back(pending[x].pop_front());
+            void'(pending_gen[x].pop_front());
+            feed_left[x]--;
+            if (feed_left[x] == 0) column_held[x] = 1'b0;
+          end
+        end else if (column_clear_left == 0 && g < trigger_cycle.size() &&
             cycle >= trigger_cycle[g] + READ_SETTLE) begin
           if (pending[x].size() != 0 && pending_gen[x][0] == g) begin
             if (fifo[x].size() < COL_FIFO_DEPTH && ($urandom % 100) < push_pct) begin
@@ -448,6 +492,8 @@ module tb_builder;
     for (int x = 0; x < REGION_COLS; x++) begin
       col_valid[x]  = rst_n && fifo[x].size() != 0;
       col_record[x] = (fifo[x].size() != 0) ? fifo[x][0] : '0;
+      col_next_valid[x] = rst_n && fifo[x].size() > 1;
+      col_next_slot[x] = (fifo[x].size() > 1) ? fifo[x][1].slot : '0;
       col_passed[x] = slot_ptr_t'(column_gen[x]);
     end
     clear = (clear_left != 0);
@@ -458,14 +504,21 @@ module tb_builder;
   localparam int unsigned GROUP_COLS = 8;
   localparam int unsigned GROUPS = (REGION_COLS + GROUP_COLS - 1) / GROUP_COLS;
 
-  bit next_slot_waiting = 1'b0;
+  bit next_slot_behind = 1'b0;
   bit column_filled = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.merge_enable &&
+        (col_ready & col_valid & col_next_valid) != '0) begin
+      for (int x = 0; x < REGION_COLS; x++)
+      if (col_ready[x] && col_valid[x] && col_next_valid[x] &&
+          col_next_slot[x] != u_dut.current_ptr_r[SLOT_W-1:0])
+        next_slot_behind <= 1'b1;
+    end
+  end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_watch
     always @(posedge clk) begin
-      if (rst_n && u_dut.merge_enable && u_dut.u_merge.g_group[g].park_valid_r &&
-          u_dut.u_merge.g_group[g].park_record_r.slot != u_dut.current_ptr_r[SLOT_W-1:0])
-        next_slot_waiting <= 1'b1;
       if (rst_n && u_dut.merge_enable && !u_dut.u_merge.g_group[g].fifo_ready) begin
         for (int x = g * GROUP_COLS; x < (g + 1) * GROUP_COLS && x < REGION_COLS; x++)
         if (fifo[x].size() == COL_FIFO_DEPTH) column_filled <= 1'b1;
@@ -643,8 +696,8 @@ module tb_builder;
       wait_done(20000);
       if (!column_filled) fail("no column filled behind a full group buffer");
 
-      // A record of the next slot, popped behind the last one of its column,
-      // waits at the builder while the event ends
+      // A record of the next slot sits behind the last one of its column
+      // while the event ends, and stays in the column
       request_column(0, 30);
       request_column(0, 6);
       request_column(REGION_COLS - 1, 3);
@@ -653,7 +706,7 @@ module tb_builder;
       idle(100);
       ready_pct = saved_ready;
       wait_done(20000);
-      if (!next_slot_waiting) fail("no record of the next slot waited in the merge");
+      if (!next_slot_behind) fail("no record of the next slot behind a popped head");
 
       // Clear with records in the group buffers
       begin
@@ -670,6 +723,49 @@ module tb_builder;
         idle(300);
         wait_done(20000);
         if (cut_events != cut_before + 1) fail("event with records in the group buffers not cut");
+      end
+
+      // Column 1 holds a record of the event's slot with one of the next slot
+      // behind it, and column 0 of the same group gets 20 records of the slot
+      // one per cycle from the third cycle after the event is taken. The
+      // records must leave one per cycle, apart from the wait for column 0.
+      begin
+        int unsigned lead;
+        int unsigned done_before;
+        longint unsigned seen;
+        ready_pct = 100;
+        lead = (REVIEW_SLOT + SLOTS - int'(alloc_ptr[SLOT_W-1:0])) % SLOTS;
+        repeat (lead) request(1'b0, 0, 1'b0, 0);
+        wait_done(20000);
+        column_held[0] = 1'b1;
+        column_held[1] = 1'b1;
+        request_two(0, REVIEW_RECORDS, 1, 1);
+        request_column(1, 1);
+        while (requests.size() != 0) @(negedge clk);
+        feed_left[1] = 2;
+        feed_from[1] = cycle;
+        done_before = events_done;
+        seen = take_cycle;
+        while (take_cycle == seen) @(negedge clk);
+        if (!take_entry.has_slot || take_entry.slot != SLOT_W'(REVIEW_SLOT))
+          fail($sformatf("review event took slot %0d", take_entry.slot));
+        feed_left[0] = REVIEW_RECORDS;
+        feed_from[0] = take_cycle + 2;
+        while (events_done == done_before) @(negedge clk);
+        if (event_records != REVIEW_RECORDS + 1)
+          fail($sformatf("review event sent %0d records", event_records));
+        if (event_span > REVIEW_RECORDS + 1 + REVIEW_OVERHEAD)
+          fail($sformatf(
+               "%0d records of slot %0d took %0d cycles, limit %0d",
+               event_records,
+               REVIEW_SLOT,
+               event_span,
+               REVIEW_RECORDS + 1 + REVIEW_OVERHEAD
+               ));
+        $display("builder: %0d records of slot %0d with one of the next slot waiting in %0d cycles",
+                 event_records, REVIEW_SLOT, event_span);
+        wait_done(20000);
+        ready_pct = saved_ready;
       end
       push_pct = saved_push;
     end
