@@ -536,6 +536,14 @@ injection mark goes first and a self-trigger mark in the same cycle waits one
 cycle. While clear is high, injection frames and summaries are ignored and a
 pending injection or mark is dropped.
 
+A clear frame also cancels the pending injection by itself, in its
+``o_frame_valid`` cycle ``d + 1``, two cycles before ``o_clear`` rises. The
+strobe is decided ``FANOUT_DELAY + 2`` cycles before its port cycle, so an
+injection due in port cycle ``d + 10`` or earlier has already left and fires,
+and one due in ``d + 11`` or later is cancelled with its auto-trigger mark.
+Acting on the frame instead of ``o_clear`` puts this cut-off as early as the
+fan-out allows.
+
 Configuration and monitoring
 ----------------------------
 

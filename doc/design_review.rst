@@ -221,8 +221,14 @@ region change and the latency budget gave no case. These did.
        injection that falls six cycles after the clear's decode still fires,
        because its strobe left the injection unit before the clear started.
      - low
-     - None yet. The specification must give the cut-off to the cycle.
-     - Not covered. Listed in the README's known issues.
+     - The specification gives the cut-off. An injection due in port cycle
+       ``d + 11`` or later of the clear frame's decode ``d`` is cancelled, one
+       due up to ``d + 10`` fires. The injection unit cancels on the clear
+       frame itself, two cycles before the clear, which is the earliest cut-off
+       the fan-out allows. The clear starts in cycle ``d + 3``, not within two
+       cycles as the specification said.
+     - ``inject`` unit test, which sweeps the clear frame from five cycles
+       before to five cycles after the cut-off. It passes.
    * - While a group holds a record in its park register, the arbiter pops a
        column of the group that still has records of the current slot only
        every other cycle, so 20 records of one column take 40 cycles.

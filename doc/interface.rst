@@ -367,11 +367,11 @@ tag and the internal flag.
 Clear
 ~~~~~
 
-A clear empties every region buffer, column FIFO and the event builder. It
-starts within two cycles of the decode of its frame. If the frame is decoded
-in cycle ``d``, the clear ends just before the 16th crossing that starts in
-cycle ``d + 10`` or later, and that crossing is the first one after the
-clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
+A clear empties every region buffer, column FIFO and the event builder. If
+its frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``,
+when STATUS bit 2 is set and the event being sent ends. It ends just before
+the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
+is the first one after the clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
 ``d + 19`` and so on, the first crossing after the clear is the one that
 starts in cycle ``d + 145``. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
@@ -399,8 +399,16 @@ An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
 ``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
 high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
 set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
-frame decoded before the first has fired is ignored. A clear cancels a pending
-injection, and injection frames decoded during a clear are ignored.
+frame decoded before the first has fired is ignored.
+
+A clear frame decoded in cycle ``d`` cancels a pending injection whose port
+cycle (the cycle in which ``o_inject`` would be high) is ``d + 11`` or later.
+An injection in cycle ``d + 10`` or earlier still fires, because its pulse is
+already on its way through the matrix. For example, with the clear frame
+decoded in cycle 1000, an injection due in cycle 1010 fires and one due in
+cycle 1011 does not. The auto-trigger of an injection that fires is lost with
+the rest of the trigger map unless it was issued before the clear. Injection
+frames decoded during a clear are ignored.
 
 Every new record, including one lost to a full buffer, also raises one of four
 hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
@@ -639,7 +647,8 @@ Latency write and a trigger in flight                    Write rejected
 Clear and an event being sent                            Event ends at once, queued data events become dropped
 Clear and triggers during it                             Events flagged incomplete, including the internal
                                                          triggers of the clear frame's own crossings
-Clear and a pending injection                            Injection cancelled
+Clear and a pending injection                            Cancelled from port cycle ``d + 11`` of the clear
+                                                         frame's decode ``d``, fires up to ``d + 10``
 Two register reads and one free reply entry              First queued, second dropped and counted
 Register write and the same register's TMR correction    Write wins
 Global pulse counter clear and a counter increment       Clear wins in that cycle

@@ -41,6 +41,7 @@ module sgr_inject
 
   // Accepted injection
   logic accept;
+  logic cancel;
   logic [DELAY_W-1:0] delay;
   phase_t phase;
   logic phase_carry;
@@ -54,6 +55,7 @@ module sgr_inject
   stamp_t mark_stamp_r;
   logic autotrig_r;
   logic fire;
+  logic launch;
   logic inject_r;
 
   // Trigger map marks
@@ -83,11 +85,17 @@ module sgr_inject
   end
 
   assign accept = i_frame_valid && i_frame.inject && !armed_r && (settle_r == '0) && !i_clear;
+
+  // A clear frame cancels the pending injection in the cycle we see it, two
+  // cycles before the trigger control raises the clear. The strobe leaves ten
+  // cycles before its port cycle, so this is the earliest cut-off there is.
+  assign cancel = i_clear || (i_frame_valid && i_frame.clear);
   assign fire = armed_r && i_timing.running && (i_timing.bx[STAMP_W-1:0] == fire_stamp_r) &&
       (i_timing.phase == fire_phase_r);
+  assign launch = fire && !cancel;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || cancel) begin
       armed_r  <= 1'b0;
       settle_r <= '0;
       inject_r <= 1'b0;
@@ -138,7 +146,7 @@ module sgr_inject
       self_mark_r  <= 1'b0;
       trig_valid_r <= 1'b0;
     end else begin
-      inj_mark_r   <= (inj_mark_r && !grant_inj) || (fire && autotrig_r);
+      inj_mark_r   <= (inj_mark_r && !grant_inj) || (launch && autotrig_r);
       self_mark_r  <= (self_mark_r && !grant_self) || self_hit;
       trig_valid_r <= grant_inj || grant_self;
     end
@@ -150,7 +158,7 @@ module sgr_inject
       self_mark_stamp_r <= '0;
       trig_stamp_r <= '0;
     end else begin
-      if (fire) begin
+      if (launch) begin
         inj_mark_stamp_r <= mark_stamp_r;
       end
       if (self_hit) begin
@@ -179,6 +187,8 @@ module sgr_inject
     !(fire && autotrig_r && inj_mark_r));
   a_fire_when_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire |-> armed_r && (settle_r == '0));
+  a_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !o_inject && !armed_r);
   a_settle_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_r <= SETTLE_CYCLES);
 `endif

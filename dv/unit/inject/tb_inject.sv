@@ -10,6 +10,10 @@ module tb_inject;
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int MARK_WINDOW = 6;
   localparam longint CROSSING_CYCLES = PHASES;
+  // Specification: a clear frame decoded in cycle d cancels a pending
+  // injection whose port cycle is d + 11 or later
+  localparam longint CLEAR_CUTOFF = 11;
+  localparam longint CLEAR_CYCLES = CLEAR_CROSSINGS * PHASES;
 
   logic clk;
   logic rst_n;
@@ -63,6 +67,9 @@ module tb_inject;
   bit [3:0] req_hitor;
   longint req_summary_bx;
   bit req_clear = 0;
+  bit req_clear_frame = 0;
+  longint clear_from = -1;
+  longint clear_until = -1;
   int summary_phase = -1;
 
   // Expected injections and marks
@@ -105,6 +112,21 @@ module tb_inject;
     exp_inject.push_back(x - (FANOUT_DELAY + 1));
     if (ctrl.autotrig_enable)
       exp_marks.push_back('{int'(target % 1024), x - FANOUT_DELAY - 3, x + MARK_WINDOW});
+  endfunction
+
+  // Model of a clear frame decoded in cycle d: later injections are cancelled
+  // with their marks, earlier ones fire
+  function automatic void model_clear_frame(input longint d);
+    for (int i = exp_inject.size() - 1; i >= 0; i--) begin
+      longint port;
+      port = exp_inject[i] + FANOUT_DELAY + 1;
+      if (port >= d + CLEAR_CUTOFF) begin
+        for (int m = exp_marks.size() - 1; m >= 0; m--)
+        if (exp_marks[m].first == port - FANOUT_DELAY - 3) exp_marks.delete(m);
+        exp_inject.delete(i);
+        inj_busy_until = -1;
+      end
+    end
   endfunction
 
   // Checks of this cycle's outputs
@@ -170,6 +192,15 @@ module tb_inject;
       frame.trig_pattern <= 4'($urandom);
       if (!clear) model_frame(req_frame_bx);
       req_frame = 0;
+    end else if (req_clear_frame) begin
+      // The trigger control raises its clear two cycles after the frame
+      frame_valid <= 1'b1;
+      frame.bx <= bx_t'(crossing - 3);
+      frame.clear <= 1'b1;
+      model_clear_frame(cyc - 1);
+      clear_from = cyc + 2;
+      clear_until = clear_from + CLEAR_CYCLES;
+      req_clear_frame = 0;
     end else if ($urandom_range(19) == 0) begin
       // Other frames never inject
       frame_valid <= 1'b1;
@@ -194,7 +225,7 @@ module tb_inject;
       req_summary = 0;
     end
 
-    clear <= req_clear;
+    clear <= req_clear || (cyc >= clear_from && cyc < clear_until);
     if (req_clear) begin
       exp_inject.delete();
       exp_marks.delete();
@@ -351,6 +382,40 @@ module tb_inject;
     if (seen_injects != start_count + 1) fail("no injection after clear");
   endtask
 
+  // A clear frame decoded in cycle d, swept across the cut-off: the pending
+  // injection in port cycle d + k fires for k up to 10 and is cancelled from 11
+  task automatic test_clear_cutoff();
+    longint c0;
+    longint x;
+    int start_count;
+    int start_marks;
+    bit fires;
+    inj_conf.delay <= 8'd12;
+    ctrl.autotrig_enable <= 1'b1;
+    for (longint k = CLEAR_CUTOFF - 5; k <= CLEAR_CUTOFF + 5; k++) begin
+      inj_conf.phase <= 4'(k % PHASES);
+      wait_cycles(1);
+      start_count = seen_injects;
+      start_marks = seen_marks;
+      c0 = port_crossing(cyc) + 1;
+      x = cycle_of(c0 + 3 + 12, int'(k % PHASES));
+      send_inject(int'(k % PHASES));
+      wait_until(x - k);
+      req_clear_frame = 1;
+      wait_until(x + 2);
+      while (cyc < clear_until) wait_cycles(1);
+      settle();
+      fires = (k < CLEAR_CUTOFF);
+      if (seen_injects != start_count + int'(fires) || seen_marks != start_marks + int'(fires))
+        fail($sformatf(
+             "clear frame %0d cycles before the injection: %0d strobes, %0d marks",
+             k,
+             seen_injects - start_count,
+             seen_marks - start_marks
+             ));
+    end
+  endtask
+
   // Reset with an injection pending
   task automatic test_reset();
     int start_count;
@@ -398,6 +463,7 @@ module tb_inject;
     test_selftrig();
     test_collision();
     test_clear();
+    test_clear_cutoff();
     test_reset();
     settle();
     if (exp_inject.size() != 0 || exp_marks.size() != 0) fail("expected output never came");
