@@ -26,6 +26,16 @@ eight cycles after it are phases 1 to 8. Everything driven in a cycle belongs
 to the crossing and phase of that cycle: a discriminator edge, a command
 nibble and an injection pulse alike.
 
+The strobe is expected every ninth cycle, and the block keeps counting
+crossings when it is not. A strobe in a cycle that does not follow phase 8
+starts a new crossing at once, and a phase-8 cycle with no strobe after it is
+followed by a new crossing all the same. Each of the two counts one strobe
+error in ``CNT_STROBE_ERRORS`` and adds one to the crossing count. A missing
+strobe therefore costs one error and moves no crossing, while one extra strobe
+between two regular ones costs two errors (the extra strobe and the regular
+one after it) and adds one crossing. The strobe that starts crossing 0 after
+reset (see Reset) is never an error.
+
 The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
 crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
 one epoch bit. The *reported count* of crossing ``c`` is ``c - B mod 2^32``,
@@ -299,7 +309,15 @@ LATENCY
   flight: no trigger between the decoder and the trigger table, no queued or
   unfinished event, and no pending internal trigger. Otherwise the register
   keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
-  A rejected latency write is not a command error. After an accepted decrease
+  A rejected latency write is not a command error. For a write whose
+  continuation 3 is decoded in cycle ``d``, an internal trigger is pending
+  when its mark has reached the trigger map by cycle ``d + 2`` and its trigger
+  has not yet been issued. The mark of an auto-triggered injection due in port
+  cycle ``P`` arrives in cycle ``P - 8``, so an armed injection due in
+  ``d + 11`` or later does not block the write. The hit-OR mark of crossing
+  ``c`` arrives 25 cycles after ``c`` starts, or 26 when an injection mark
+  arrives in the same cycle. A mark that arrives after an accepted write is
+  triggered at ``s + L`` with the new latency. After an accepted decrease
   the stamps that the expiry skipped are expired at up to 8 a crossing, so
   they are all free within ``ceil((L_old - L_new) / 8) + 1`` crossings.
 
@@ -436,6 +454,12 @@ at a load.
   captures the active configuration into the chain. With both bits set the two
   exchange their contents.
 
+For a global pulse frame decoded in cycle ``d``, the new active configuration
+applies to discriminator edges in port cycle ``d + 9`` and later, to the
+hit-OR line of every crossing that is followed by a crossing starting in cycle
+``d + 9`` or later, and to ``o_inject`` in cycle ``d + 12`` and later. Before
+that the old one applies.
+
 A PIXCFG_DATA access takes at most ``16 PIXCFG_READ_PERIOD`` (512) cycles, and
 STATUS bit 3 is set meanwhile. An access or a load or capture while it is set
 is a command error.
@@ -550,8 +574,19 @@ oldest waiting reply, or else the next counter in the rotation 0x10, 0x11, ...
 sent. Every other frame carries the next event word if one is waiting, then a
 reply if one is waiting, and otherwise is idle.
 
-Register-read replies wait in an 8-entry FIFO. A read that finds it full is
-dropped and counted in ``CNT_REPLY_DROPS``.
+Register-read replies wait in an 8-entry FIFO. The reply to a read decoded
+in cycle ``d`` carries the value that the register or counter holds in cycle
+``d + 1`` and enters the FIFO in cycle ``d + 2``. If the FIFO holds 8 replies
+at that point, the reply is dropped and counted in ``CNT_REPLY_DROPS``, even
+when a reply leaves the FIFO in the same cycle. A PIXCFG_DATA read enters the
+FIFO only when its last shift is done, within the 512 cycles of the access.
+If the FIFO is full then, its reply is dropped, but the chain has been
+shifted all the same.
+
+A frame takes its reply or its counter value when the framer fills it, which
+is ``7 - l`` cycles before the lane byte that carries the frame's first bit
+appears on lane ``l``. A reply leaves the FIFO in that cycle, and a service
+frame carries the counter value of that cycle.
 
 Scrambler and gearbox
 ~~~~~~~~~~~~~~~~~~~~~
