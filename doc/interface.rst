@@ -36,6 +36,14 @@ between two regular ones costs two errors (the extra strobe and the regular
 one after it) and adds one crossing. The strobe that starts crossing 0 after
 reset (see Reset) is never an error.
 
+A missing strobe changes nothing else. The regions, however, take their
+crossings from a marker that is sent one crossing ahead, so after an extra
+strobe in cycle ``s`` they keep the old rhythm until the crossing that starts
+in cycle ``s + 9``. A hit in a port cycle from the start of the crossing that
+the extra strobe cuts short up to cycle ``s + 8`` may be recorded with a
+wrong crossing, phase or ToT, and so may the ToT of any pulse that is high in
+cycle ``s``. Hits from cycle ``s + 9`` on are exact again.
+
 The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
 crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
 one epoch bit. The *reported count* of crossing ``c`` is ``c - B mod 2^32``,
@@ -654,7 +662,7 @@ Invalid symbol or bad frame                          Frame discarded, counts tow
 Register write cut short, unknown or RO address      Command dropped                                     CNT_CMD_ERRORS
 Continuation without a write                         Frame ignored                                       CNT_CMD_ERRORS
 Read of an undefined address                         No reply                                            CNT_CMD_ERRORS
-Strobe not exactly one in nine                       Phase realigned to the strobe                       CNT_STROBE_ERRORS
+Strobe not exactly one in nine                       Crossing restarted at the strobe (see Clocking)     CNT_STROBE_ERRORS
 Latency write out of range or in flight              Rejected, register unchanged                        STATUS bit 1, CNT_LATENCY_REJECTS
 Trigger table full                                   Header-only event, dropped flag                     CNT_DROPPED
 Selected crossing older than V                       Header-only event, incomplete flag                  CNT_INCOMPLETE
