@@ -23,8 +23,19 @@ module sgr_sync #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Cycles out of reset, so the check needs no sequence
+  logic [STAGES-1:0] running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= '0;
+    end else begin
+      running_r <= {running_r[STAGES-2:0], 1'b1};
+    end
+  end
+
   a_fixed_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##STAGES o_data == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &running_r |-> o_data == $past(
       i_data, STAGES
   ));
 `endif
