@@ -651,6 +651,9 @@ same group receiving 20 records of slot 4 one per cycle. Column 1 is popped
 once, column 0 is popped on 20 consecutive cycles as its records arrive, and
 the 21 records leave the builder in 22 cycles, the extra cycle being the
 wait for column 0's first record.
+At full size ``make synth`` maps the builder to 5,524 flip-flops and 40,897
+cells (5,796 square micrometres), most of the flip-flops in the group FIFOs,
+with 1,417 ps of slack at 2.78 ns.
 
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
