@@ -16,8 +16,9 @@ module tb_framer;
   localparam int unsigned WORD_DEPTH = 8;
   localparam int unsigned REPLY_DEPTH = 8;
   localparam longint WAIT_BOUND = 30;
-  localparam longint POP_WINDOW = 16;
-  localparam longint COUNTER_WINDOW = 40;
+  // Specification: a frame takes its reply or counter value 7 - l cycles
+  // before its first byte appears on lane l
+  localparam longint FILL_LEAD = 7;
   localparam longint FIRST_FRAME_BOUND = 16;
   localparam longint MAX_CYCLES = 400000;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
@@ -120,6 +121,7 @@ module tb_framer;
   exp_reply_t exp_replies[$];
   longint word_sent_t[int];
   longint reply_sent_t[int];
+  int reply_sent_lane[int];
   offer_t ready_low[$];
   int ready_low_epoch[$];
   offer_t reply_offers[$];
@@ -198,16 +200,6 @@ module tb_framer;
       if (counter_change[index][i] <= at) v = counter_hist[index][i];
     end
     return v;
-  endfunction
-
-  function automatic bit counter_seen(int index, logic [15:0] value, longint t);
-    if (counter_value(index, t - COUNTER_WINDOW) == value) return 1;
-    foreach (counter_change[index][i]) begin
-      if (counter_change[index][i] > t - COUNTER_WINDOW && counter_change[index][i] <= t &&
-          counter_hist[index][i] == value)
-        return 1;
-    end
-    return 0;
   endfunction
 
   // Receiver: block lock, descrambling, deframing
@@ -376,6 +368,7 @@ module tb_framer;
             fail($sformatf(
                  "reply %0d expected %h/%h seen %h", e.gid, e.reply.addr, e.reply.data, f.payload));
           reply_sent_t[e.gid] = f.t;
+          reply_sent_lane[e.gid] = lane;
           replies_sent++;
         end
       end else begin
@@ -389,9 +382,16 @@ module tb_framer;
                  "counter rotation expected %h seen %h", sb_rot + COUNTER_BASE, f.payload[24:20]));
           sb_rot_known = 1;
           sb_rot = (index + 1) % N_COUNTERS;
-          if (!counter_seen(index, f.payload[15:0], f.t))
+          if (counter_value(index, f.t - FILL_LEAD + lane) != f.payload[15:0])
             fail($sformatf(
-                 "counter %h value %h not held near t=%0d", f.payload[24:20], f.payload[15:0], f.t
+                 "counter %h value %h at t=%0d on lane %0d, expected %h",
+                 f.payload[24:20],
+                 f.payload[15:0],
+                 f.t,
+                 lane,
+                 counter_value(
+                     index, f.t - FILL_LEAD + lane
+                 )
                  ));
           counters_sent++;
         end
@@ -643,6 +643,7 @@ module tb_framer;
   endfunction
 
   function automatic void final_checks();
+    longint reply_pop_t[int];
     foreach (ready_low[i]) begin
       offer_t o = ready_low[i];
       int in_system = o.accepted_gids - o.first_gid - sent_by(
@@ -653,22 +654,23 @@ module tb_framer;
         break;
       end
     end
+    // A reply is dropped exactly when 8 replies wait, counting one that
+    // leaves in the same cycle
+    foreach (reply_sent_t[g])
+    reply_pop_t[g] = (reply_sent_t[g] == NEVER) ? NEVER :
+        reply_sent_t[g] - FILL_LEAD + longint'(reply_sent_lane[g]);
     foreach (reply_offers[i]) begin
       offer_t o = reply_offers[i];
       int in_system = o.accepted_gids - o.first_gid - sent_by(
-          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle
+          reply_pop_t, o.first_gid, o.accepted_gids, o.cycle - 1
       );
-      int leaving = sent_by(
-          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle + POP_WINDOW
-      ) - sent_by(
-          reply_sent_t, o.first_gid, o.accepted_gids, o.cycle
-      );
-      if (o.dropped && in_system < REPLY_DEPTH) begin
-        fail($sformatf("reply at %0d dropped with %0d replies in the framer", o.cycle, in_system));
-        break;
-      end
-      if (!o.dropped && in_system - leaving >= REPLY_DEPTH) begin
-        fail($sformatf("reply at %0d taken with a full reply FIFO (%0d)", o.cycle, in_system));
+      if (o.dropped != (in_system >= REPLY_DEPTH)) begin
+        fail($sformatf(
+             "reply at %0d %s with %0d replies in the framer",
+             o.cycle,
+             o.dropped ? "dropped" : "taken",
+             in_system
+             ));
         break;
       end
     end
