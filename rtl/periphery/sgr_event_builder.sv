@@ -76,18 +76,18 @@ module sgr_event_builder
       .WIDTH(EVENT_COUNT_W),
       .DEPTH(SLOTS)
   ) u_count_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_clear),
-      .i_valid     (sum_valid),
-      .i_data      (sum),
-      .o_ready     (count_ready),
-      .o_valid     (count_valid),
-      .o_data      (count_head),
-      .i_ready     (count_pop),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(sum_valid),
+      .i_data(sum),
+      .o_ready(count_ready),
+      .o_valid(count_valid),
+      .o_data(count_head),
+      .i_ready(count_pop),
       .o_next_valid(count_next_valid_unused),
-      .o_next_data (count_next_unused),
-      .o_count     (count_level)
+      .o_next_data(count_next_unused),
+      .o_count(count_level)
   );
 
   // Event selection
@@ -300,18 +300,18 @@ module sgr_event_builder
       .WIDTH($bits(enc_item_t)),
       .DEPTH(ITEM_DEPTH)
   ) u_item_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_valid     (item_push),
-      .i_data      (item),
-      .o_ready     (item_ready),
-      .o_valid     (o_item_valid),
-      .o_data      (o_item),
-      .i_ready     (i_item_ready),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(item_push),
+      .i_data(item),
+      .o_ready(item_ready),
+      .o_valid(o_item_valid),
+      .o_data(o_item),
+      .i_ready(i_item_ready),
       .o_next_valid(item_next_valid_unused),
-      .o_next_data (item_next_unused),
-      .o_count     (item_level_unused)
+      .o_next_data(item_next_unused),
+      .o_count(item_level_unused)
   );
 
   // Slot return and counters
