@@ -160,12 +160,7 @@ def main():
     for job in jobs:
         _, _, title, mode, depth = job
         name, status, seconds, what = results[job]
-        # A reach task asserts that its target never happens, and passes when
-        # the bounded check refutes exactly that assertion
-        if name.endswith(".reach"):
-            reached = status == "FAIL" and what and all("a_reach" in item for item in what)
-            status = "REACHED" if reached else status
-        ok = status in ("PASS", "REACHED")
+        ok = status == "PASS"
         verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
         failed += verdict == "FAIL"
         note = known.get(name, "") if verdict == "KNOWN" else "; ".join(what[:3])

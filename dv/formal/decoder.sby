@@ -1,21 +1,21 @@
 # Command decoder, no parameters
 [tasks]
 prove
-reach
+cover
 
 [options]
 prove: mode prove
 prove: depth 12
-reach: mode bmc
-reach: depth 140
+cover: mode cover
+cover: depth 180
 
 [engines]
 prove: smtbmc yices
-reach: abc bmc3
+cover: btor btormc
 
 [script]
 prove: read_slang --single-unit -D FORMAL --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
-reach: read_slang --single-unit -D FORMAL -D REACH_TRIGGER --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
+cover: read_slang --single-unit -D FORMAL -D COVER --top sgr_formal_decoder sgr_pkg.sv sgr_symbol_pkg.sv assertions_on.sv sgr_cmd_decoder.sv sgr_formal_decoder.sv
 prep -top sgr_formal_decoder
 
 [files]

@@ -1,16 +1,16 @@
 # Region buffer, BUFFER_DEPTH=4, MAX_LATENCY=63
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

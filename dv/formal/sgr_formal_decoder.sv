@@ -10,8 +10,6 @@ module sgr_formal_decoder
 );
 
   logic init_r = 1'b1;
-  logic frame_valid;
-  frame_cmd_t frame;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -21,44 +19,53 @@ module sgr_formal_decoder
   m_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
-`ifdef REACH_TRIGGER
-  // Reachability of a trigger after lock. A cover search to the 130 cycles
-  // that lock takes is too slow, so we assert that no trigger is ever acted
-  // on and expect the bounded check to refute it. The input is a stream of
-  // sync frames that may leave the pattern in any cycle.
+  logic rst_n;
+  logic [3:0] cmd_data;
+  logic cmd_valid;
+  timing_t timing;
+
+`ifdef COVER
+  // Sync frames from reset until the decoder locks and free nibbles after.
+  // Lock takes about 130 cycles, beyond the reach of a cover search over free
+  // nibbles, so the stream is built rather than assumed, which leaves the
+  // solver a fixed prefix.
   localparam logic [15:0] SYNC_BITS = {
     sgr_symbol_pkg::SYMBOL_TABLE[SYM_SYNC], sgr_symbol_pkg::SYMBOL_TABLE[SYM_SYNC_SECOND]
   };
 
-  // Left undriven, so the proof drives it freely in every cycle
-  logic stream_free;
   logic [1:0] nibble_index_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       nibble_index_r <= '0;
     end else begin
       nibble_index_r <= nibble_index_r + 1'b1;
     end
   end
 
-  m_stream :
-  assume property (@(posedge i_clk) i_cmd_valid && i_timing.running && i_timing.bx == '0
-      && (stream_free || i_cmd_data == SYNC_BITS[4*(3-nibble_index_r)+:4]));
+  assign rst_n = !init_r;
+  assign cmd_data = u_decoder.locked_r ? i_cmd_data : SYNC_BITS[4*(3-nibble_index_r)+:4];
+  assign cmd_valid = 1'b1;
 
-  a_reach_no_trigger :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(frame_valid && frame.trig_pattern != '0));
+  always_comb begin
+    timing = '0;
+    timing.running = 1'b1;
+  end
+`else
+  assign rst_n = i_rst_n;
+  assign cmd_data = i_cmd_data;
+  assign cmd_valid = i_cmd_valid;
+  assign timing = i_timing;
 `endif
 
   sgr_cmd_decoder u_decoder (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cmd_data      (i_cmd_data),
-      .i_cmd_valid     (i_cmd_valid),
-      .i_timing        (i_timing),
-      .o_frame_valid   (frame_valid),
-      .o_frame         (frame),
+      .i_rst_n         (rst_n),
+      .i_cmd_data      (cmd_data),
+      .i_cmd_valid     (cmd_valid),
+      .i_timing        (timing),
+      .o_frame_valid   (),
+      .o_frame         (),
       .o_reg_cmd       (),
       .o_gpulse_valid  (),
       .o_gpulse_targets(),

@@ -160,6 +160,29 @@ module sgr_formal_region_buffer
           || (entry_age != '0 && 32'(entry_age) <= 32'(expire_age)));
   end
 
+  // Induction helpers of the slots: at most SLOTS in use, every matched
+  // entry holds a slot in use, and a request reflects the entries of the read
+  // slot once nothing has changed for a cycle
+  slot_ptr_t slots_in_use;
+  assign slots_in_use = slot_ptr_r - read_ptr_r;
+
+  a_slots_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_in_use <= slot_ptr_t'(SLOTS));
+  a_request_backed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !req || u_buffer.read_select != '0);
+  a_request_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    quiet_r == '0 || req == (u_buffer.read_select != '0));
+
+  for (genvar e = 0; e < BUFFER_DEPTH; e++) begin : g_entry_slot
+    slot_t distance;
+    assign distance = u_buffer.key_view[e][SLOT_W-1:0] - read_ptr_r[SLOT_W-1:0];
+
+    a_entry_slot_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !u_buffer.matched_r[e] || slot_ptr_t'(distance) < slots_in_use);
+  end
+
   sgr_region_buffer #(
       .BUFFER_DEPTH(BUFFER_DEPTH),
       .MAX_LATENCY (MAX_LATENCY)

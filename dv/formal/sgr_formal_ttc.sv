@@ -170,6 +170,15 @@ module sgr_formal_ttc
   assume property (@(posedge i_clk) !i_slot_release_valid || delivered_r != '0);
 `endif
 
+  // Induction helpers: the latency register holds a value in range, and an
+  // accepted write carries the data the configuration offered
+  a_latency_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    latency_r >= 9'(MIN_LATENCY) && latency_r <= 9'(MAX_LATENCY));
+  a_accept_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !accept || write_data_r == u_ttc.accept_data_r);
+
   function automatic logic is_before(input bx_t crossing, input bx_t reference);
     bx_t diff;
     diff = crossing - reference;

@@ -873,7 +873,40 @@ module sgr_ttc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_busy_r == ring_busy);
   a_watch_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(push_seq_r - pop_seq_r) == 32'(queue_count));
+    SEQ_W'(push_seq_r - pop_seq_r) == SEQ_W'(queue_count));
+
+  // Induction helpers of the queue order: the watched event is armed while
+  // it is queued and sits at its distance from the read pointer
+  logic [SEQ_W-1:0] watch_offset;
+  event_entry_t watch_stored;
+
+  assign watch_offset = watch_seq - pop_seq_r;
+  assign watch_stored = u_queue.mem_r[u_queue.rd_ptr_r+($clog2(EVENT_QUEUE_DEPTH))'(watch_offset)];
+
+  a_watch_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_armed_r == (watch_offset < SEQ_W'(push_seq_r - pop_seq_r)));
+  a_watch_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !watch_armed_r || (watch_stored.count == watch_count_r && watch_stored.tag == watch_tag_r
+        && watch_stored.event_num == watch_num_r));
+  a_queue_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_queue.wr_ptr_r - u_queue.rd_ptr_r == u_queue.count_r[$clog2(EVENT_QUEUE_DEPTH)-1:0]);
+
+  // Induction helpers of V: the expiry target and an accepted write trail
+  // the count by a latency in range
+  a_accept_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !accept_r || (accept_data_r >= latency_t'(MIN_LATENCY)
+        && accept_data_r <= latency_t'(MAX_LATENCY)));
+  a_expire_target_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !started_r || ((now - expire_target_r) >= bx_t'(MIN_LATENCY + D_EXP)
+        && (now - expire_target_r) <= bx_t'(MAX_LATENCY + D_EXP + 1)));
+  a_accept_oldest_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !accept_r || (now - accept_oldest_r) <= bx_t'(MAX_LATENCY));
 
   // A data event needs a selected crossing younger than V, which is 33
   // crossings after the start and beyond the cover depth, so these covers
