@@ -76,7 +76,13 @@ def run(sby, task, timeout, workdir=None):
         handle.write(output)
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = done[-1] if done else ("TIMEOUT" if "TIMEOUT" in output else "ERROR")
-    failed = sorted(set(re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)))
+    failed = re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)
+    # The btor engine lists its unreached covers under one heading
+    block = re.search(r"unreached cover statements:\n((?:.*summary:\s+\S+ at .*\n)+)", output)
+    if block:
+        failed += ["unreached cover statement " + name
+                   for name in re.findall(r"summary:\s+(\S+) at ", block.group(1))]
+    failed = sorted(set(failed))
     return name, status, seconds, failed
 
 
