@@ -1,16 +1,16 @@
 # Event builder, REGION_COLS=4
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -48,6 +48,8 @@ module sgr_formal_builder
   slot_t [REGION_COLS-1:0][COLUMN_FIFO-1:0] col_slots_r;
   logic [REGION_COLS-1:0] col_valid;
   col_record_t [REGION_COLS-1:0] col_record;
+  logic [REGION_COLS-1:0] col_next_valid;
+  slot_t [REGION_COLS-1:0] col_next_slot;
   logic [REGION_COLS-1:0] col_ready;
 
   logic count_valid;
@@ -61,6 +63,8 @@ module sgr_formal_builder
     for (int x = 0; x < REGION_COLS; x++) begin
       col_count[x] = COL_COUNT_W'(count_table_r[count_ptr_r[1:0]][x]);
       col_valid[x] = col_fill_r[x] != '0;
+      col_next_valid[x] = col_fill_r[x] == 2'(COLUMN_FIFO);
+      col_next_slot[x] = col_slots_r[x][1];
       col_record[x] = '0;
       col_record[x].row = i_col_row[x];
       col_record[x].slot = col_slots_r[x][0];
@@ -188,6 +192,239 @@ module sgr_formal_builder
   a_counts_met :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !internal_error);
 
+  // Induction helpers. Slots are followed from the oldest one not yet
+  // returned (release_ptr_r). While the builder merges an event, its slot is
+  // that one, and the records it still expects are either merged, in the
+  // group FIFO, in a column FIFO or still to be made by a column.
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_MERGE = 2'd1;
+  localparam int unsigned SUM_W = EVENT_COUNT_W;
+
+  function automatic logic [SUM_W-1:0] table_sum(input slot_ptr_t slot);
+    logic [SUM_W-1:0] sum;
+    sum = '0;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      sum = sum + SUM_W'(count_table_r[slot[1:0]][x]);
+    end
+    return sum;
+  endfunction
+
+  slot_ptr_t in_use;
+  slot_ptr_t current;
+  logic merging;
+  logic slot_open;
+  logic data_presented;
+  logic [SUM_W-1:0] remaining;
+  logic [REGION_COLS-1:0][1:0] fifo_current;
+  logic [REGION_COLS-1:0] passed;
+  logic [REGION_COLS-1:0] popping;
+
+  assign in_use = trigger_ptr_r - release_ptr_r;
+  assign current = u_builder.current_ptr_r;
+  assign merging = (u_builder.state_r == STATE_MERGE);
+  assign slot_open = u_builder.slot_open_r;
+  assign data_presented = event_valid_r && event_r.has_slot;
+  assign popping = u_builder.u_merge.col_ready_r & ~{REGION_COLS{u_builder.u_merge.drain_r}};
+
+  always_comb begin
+    remaining = '0;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      fifo_current[x] = 2'(col_fill_r[x] > 2'd0 && col_slots_r[x][0] == current[SLOT_W-1:0])
+          + 2'(col_fill_r[x] > 2'd1 && col_slots_r[x][1] == current[SLOT_W-1:0]);
+      passed[x] = col_ptr_r[x] != current;
+      remaining = remaining + SUM_W'(fifo_current[x]);
+      if (!passed[x]) begin
+        remaining = remaining + SUM_W'(col_loaded_r[x] ? col_left_r[x] : count_table_r[current[1:0]][x]);
+      end
+    end
+  end
+
+  // Pointers of the trigger control side and the builder
+  a_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use <= slot_ptr_t'(OUTSTANDING));
+  a_count_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ptr_t'(count_ptr_r - release_ptr_r) <= in_use);
+  a_present_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ptr_t'(present_ptr_r - release_ptr_r) <= in_use);
+  a_next_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.next_ptr_r == slot_ptr_t'(present_ptr_r - slot_ptr_t'(data_presented)));
+  a_presented_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !data_presented || event_r.slot == u_builder.next_ptr_r[SLOT_W-1:0]);
+  a_open_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ptr_t'(u_builder.next_ptr_r - release_ptr_r) == slot_ptr_t'(slot_open));
+  a_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !slot_open || (current == release_ptr_r
+        && u_builder.slot_open_id_r == release_ptr_r[SLOT_W-1:0]));
+  a_release_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.release_ptr_r == release_ptr_r);
+
+  // Count sums in flight and queued, one per slot from the next one
+  a_count_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ptr_t'(count_ptr_r - u_builder.next_ptr_r)
+        == slot_ptr_t'(u_builder.count_level) + slot_ptr_t'(u_builder.u_sum.valid_r[0]));
+  a_sum_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_builder.u_sum.valid_r[0] || u_builder.sum
+        == table_sum(u_builder.next_ptr_r + slot_ptr_t'(u_builder.count_level)));
+
+  for (genvar k = 0; k < OUTSTANDING; k++) begin : g_count_check
+    a_count_value :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(u_builder.count_level) || u_builder.u_count_fifo.mem_r[
+          u_builder.u_count_fifo.rd_ptr_r + 5'(k)] == table_sum(u_builder.next_ptr_r + slot_ptr_t'(k)));
+  end
+
+  // FIFO pointers agree with their counts
+  a_item_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.u_item_fifo.count_r <= 2'd2 && (u_builder.u_item_fifo.wr_ptr_r
+        ^ u_builder.u_item_fifo.rd_ptr_r) == u_builder.u_item_fifo.count_r[0]);
+  a_group_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.u_merge.g_group[0].u_fifo.count_r <= 2'd2 && (u_builder.u_merge.g_group[0]
+        .u_fifo.wr_ptr_r ^ u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r)
+        == u_builder.u_merge.g_group[0].u_fifo.count_r[0]);
+  a_count_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    5'(u_builder.u_count_fifo.wr_ptr_r - u_builder.u_count_fifo.rd_ptr_r)
+        == 5'(u_builder.u_count_fifo.count_r));
+
+  // Event state
+  a_merge_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !merging || slot_open);
+  a_release_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.release_valid_r == (slot_open && !merging));
+  a_in_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.in_event_r == (u_builder.state_r != STATE_IDLE));
+  a_settle_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_builder.settle_r <= 2'd2);
+  a_event_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !merging || (u_builder.expected_r == table_sum(current)
+        && u_builder.header_count_r == RECORD_COUNT_W'(u_builder.expected_r)
+        && u_builder.forwarded_r == u_builder.merged_r));
+  a_forwarded_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.forwarded_r <= SUM_W'(3 * REGION_COLS));
+  a_records_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !merging || u_builder.expected_r == u_builder.merged_r + remaining
+        + SUM_W'(u_builder.u_merge.g_group[0].fifo_count));
+
+  // Merge pops and the group FIFO hold records of the merged slot only
+  a_group_merging :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merging || u_builder.u_merge.g_group[0].fifo_count == '0);
+  for (genvar k = 0; k < 2; k++) begin : g_group_check
+    col_record_t entry;
+    assign entry = col_record_t'(u_builder.u_merge.g_group[0].u_fifo.mem_r[
+        1'(u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r + 1'(k))]);
+
+    a_group_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
+          || entry.slot == current[SLOT_W-1:0]);
+  end
+  a_quiet_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !merging || u_builder.u_merge.group_busy_r[0] || popping == '0);
+
+  // Progress once every column has passed the slot. Each record left weighs
+  // three in a column FIFO, two while it is popped and one in the group FIFO,
+  // and the settle count, the passed register and the busy flag add the
+  // cycles before the end. Every cycle the builder counts lowers the weight
+  // by one at least, so the weight plus the count stays under the bound.
+  localparam int unsigned PROGRESS_BOUND = 40;
+
+  logic [7:0] weight;
+
+  always_comb begin
+    weight = 8'(4 * u_builder.settle_r) + 8'(2 * !u_builder.all_passed_r)
+        + 8'(u_builder.u_merge.group_busy_r[0]) + 8'(u_builder.u_merge.g_group[0].fifo_count);
+    for (int x = 0; x < REGION_COLS; x++) begin
+      weight = weight + 8'(3 * fifo_current[x]) - 8'(popping[x]);
+    end
+  end
+
+  a_progress_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(merging && passed != '1) || u_builder.drain_r == '0);
+  a_progress_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(merging && passed == '1) || 32'(u_builder.drain_r) + 32'(weight) <= PROGRESS_BOUND);
+
+  for (genvar x = 0; x < REGION_COLS; x++) begin : g_column_check
+    slot_ptr_t head_distance;
+    slot_ptr_t next_distance;
+    assign head_distance = slot_ptr_t'(slot_t'(col_slots_r[x][0] - release_ptr_r[SLOT_W-1:0]));
+    assign next_distance = slot_ptr_t'(slot_t'(col_slots_r[x][1] - release_ptr_r[SLOT_W-1:0]));
+
+    a_column_ptr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_ptr_t'(col_ptr_r[x] - release_ptr_r) <= in_use);
+    a_column_loaded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !col_loaded_r[x] || (col_ptr_r[x] != trigger_ptr_r
+          && col_left_r[x] <= count_table_r[col_ptr_r[x][1:0]][x]));
+    a_column_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) col_fill_r[x] <= 2'(COLUMN_FIFO));
+    // Records sit in slot order, none behind the column's own slot
+    a_column_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_fill_r[x] == '0 || (head_distance <= slot_ptr_t'(col_ptr_r[x] - release_ptr_r)
+          && head_distance < in_use));
+    a_column_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_fill_r[x] < 2'd2 || (head_distance <= next_distance
+          && next_distance <= slot_ptr_t'(col_ptr_r[x] - release_ptr_r) && next_distance < in_use));
+    // A returned slot has no record left
+    a_column_returned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(slot_open && !merging) || (fifo_current[x] == '0 && passed[x]));
+    // Records made for each slot in use that the merge has not started on
+    for (genvar d = 0; d < OUTSTANDING; d++) begin : g_slot
+      slot_ptr_t slot;
+      logic [1:0] stored;
+      logic [1:0] counted;
+      assign slot = release_ptr_r + slot_ptr_t'(d);
+      assign stored = 2'(col_fill_r[x] > 2'd0 && col_slots_r[x][0] == slot[SLOT_W-1:0])
+          + 2'(col_fill_r[x] > 2'd1 && col_slots_r[x][1] == slot[SLOT_W-1:0]);
+      assign counted = count_table_r[slot[1:0]][x];
+
+      a_column_made :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_ptr_t'(d) >= in_use || (d == 0 && slot_open)
+            || (slot_ptr_t'(d) < slot_ptr_t'(col_ptr_r[x] - release_ptr_r) ? stored == counted :
+            slot == col_ptr_r[x] ? (col_loaded_r[x] ? 3'(stored) + 3'(col_left_r[x]) == 3'(counted) :
+            stored == '0) : stored == '0));
+    end
+
+    a_pop_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !popping[x] || (merging && col_fill_r[x] != '0
+          && col_slots_r[x][0] == current[SLOT_W-1:0]));
+    a_passed_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(merging && u_builder.settle_r <= 2'd1 && u_builder.col_passed_r[x]) || passed[x]);
+    a_all_passed_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(merging && u_builder.settle_r == '0 && u_builder.all_passed_r) || passed[x]);
+    a_quiet_column :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(merging && u_builder.settle_r <= 2'd1 && !u_builder.u_merge.group_busy_r[0] && passed[x])
+          || fifo_current[x] == '0);
+  end
+
   sgr_event_builder #(
       .REGION_COLS(REGION_COLS)
   ) u_builder (
@@ -200,6 +437,8 @@ module sgr_formal_builder
       .o_event_ready       (event_ready),
       .i_col_valid         (col_valid),
       .i_col_record        (col_record),
+      .i_col_next_valid    (col_next_valid),
+      .i_col_next_slot     (col_next_slot),
       .o_col_ready         (col_ready),
       .i_col_passed        (col_ptr_r),
       .i_count_valid       (count_valid),
