@@ -28,6 +28,11 @@ holds for every length of run. A `bmc` task is bounded and shows only that no
 assertion fails within its depth from reset. A `cover` task must reach every
 cover of its unit within its depth, and fails otherwise.
 
+The induction proofs run on bitwuzla, which finds the region buffer step in
+half a minute where yices took more than five, and the decoder cover runs on
+btormc, which reaches cycle 166 in a few seconds. Besides yices the proofs
+therefore need `bitwuzla` and `btormc` on the path.
+
 | Task | Unit and size | Mode | Depth | Engine |
 |---|---|---|---|---|
 | decoder.prove | `sgr_cmd_decoder` | k-induction | 12 | smtbmc yices |
@@ -169,3 +174,24 @@ sby reports the proof as undecided, which counts as a failure here.
 
 `known_failures` lists proofs that fail on the design as it stands, one line
 each with its reason. `make formal` reports them and does not fail on them.
+
+## Results
+
+| Task | Result | Kind | Depth | Time |
+|---|---|---|---|---|
+| decoder.prove | pass | k-induction | 12 | 5 s |
+| decoder.cover | all four covers reached | cover | 180 | 18 s |
+| region_buffer.prove | pass | k-induction | 4 | 28 s |
+| region_buffer.cover | all covers reached | cover | 16 | 5 s |
+| column.bmc | pass | bounded | 30 | 31 s |
+| column.cover | all covers reached | cover | 40 | 6 s |
+| ttc.prove | pass | k-induction | 4 | 55 s |
+| ttc.bmc | pass | bounded | 10 | 114 s |
+| ttc.cover | all covers reached | cover | 12 | 30 s |
+| builder.prove | pass | k-induction | 4 | 118 s |
+| builder.cover | all covers reached | cover | 16 | 7 s |
+
+`make formal` ran all eleven tasks in 232 s of wall time with two jobs, on the
+8-core development machine while other jobs kept its load at about 18. The
+planted faults of `faults.tsv` (`run_formal.py --faults`) each make their proof
+fail on the named property, 11 of 11.
