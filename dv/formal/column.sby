@@ -1,16 +1,16 @@
 # Column readout, REGION_ROWS=4 with stand-in regions
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
+prove: mode prove
+prove: depth 16
 cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

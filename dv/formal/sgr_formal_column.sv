@@ -48,6 +48,167 @@ module sgr_formal_column
   assume property (@(posedge i_clk)
     i_ctrl.bcast.kind != BCAST_TRIGGER || i_ctrl.clear || i_ctrl.bcast.slot == slot_r);
 
+  // Induction helpers. Cycles since the column's own clear ended, counted
+  // up to the trigger settling delay
+  localparam int unsigned TRIGGER_SETTLE = FANOUT_DELAY + 1 + 2 + 1;
+  localparam int unsigned PAD_STAGES = FANOUT_DELAY - 1;
+
+  logic [4:0] since_clear_r;
+  logic [PAD_STAGES-1:0] pad_clear;
+  logic [TRIGGER_SETTLE-1:0] settle_line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_column.clear) begin
+      since_clear_r <= '0;
+    end else if (since_clear_r < 5'(TRIGGER_SETTLE)) begin
+      since_clear_r <= since_clear_r + 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < PAD_STAGES; k++) begin : g_pad
+    matrix_ctrl_t stage;
+    assign stage = u_column.g_ctrl_group[0].u_pad.g_stages.stage_r[k];
+    assign pad_clear[k] = stage.clear;
+  end
+
+  assign settle_line = u_column.u_trigger_settle.g_stages.stage_r;
+
+  // Trigger items in the settling line are those seen since the clear, and a
+  // clear long enough empties it
+  a_settle_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.clear ? (clear_cycles_r < 5'(TRIGGER_SETTLE + 1) || settle_line == '0)
+        : u_column.seen_ptr_r == u_column.matched_ptr_r + slot_ptr_t'($countones(settle_line)));
+  a_settle_line_young :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.clear || 32'(since_clear_r) >= TRIGGER_SETTLE || (settle_line >> since_clear_r) == '0);
+  a_slot_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.base_ctrl_r.clear || slot_r == u_column.seen_ptr_r[SLOT_W-1:0]
+        + SLOT_W'(u_column.base_trigger));
+
+  // The regions see the clear through the padding line, which holds it only
+  // just after the column's own clear
+  a_pad_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(since_clear_r) > PAD_STAGES || u_column.clear
+        || (pad_clear & ((PAD_STAGES'(1) << since_clear_r) - 1'b1)) == '0);
+  a_pad_clear_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.clear || 32'(since_clear_r) <= PAD_STAGES || pad_clear == '0);
+
+  // Arbiter state against the gathered requests and the grants of the slot
+  logic [15:0] arbiter_requests;
+  logic [3:0] arbiter_candidate;
+  logic [REGION_ROWS-1:0] granted_rows;
+
+  assign arbiter_requests = u_column.u_arbiter.requests_r[0];
+  assign arbiter_candidate = u_column.u_arbiter.candidate_r[0];
+  assign granted_rows = u_column.granted_rows_r;
+
+  a_arbiter_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.u_arbiter.busy_r[0] == (arbiter_requests != '0)
+        && arbiter_requests[15:REGION_ROWS] == '0);
+  a_arbiter_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.u_arbiter.busy_r[0] || (arbiter_requests[arbiter_candidate]
+        && (arbiter_requests & ((16'd1 << arbiter_candidate) - 1'b1)) == '0));
+  a_arbiter_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.granting_r || arbiter_requests == '0);
+  a_granted_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+    !u_column.granting_r || ((granted_rows & arbiter_requests[REGION_ROWS-1:0]) == '0
+        && 32'(u_column.enabled_r) == 32'($countones(granted_rows))));
+  a_granting_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.granting_r || 32'(since_clear_r) >= TRIGGER_SETTLE);
+
+  // Records in flight carry a slot between the passed and the read slot
+  slot_ptr_t read_window;
+  assign read_window = u_column.read_ptr_r - u_column.passed_ptr_r;
+
+  function automatic logic in_window(input slot_t slot);
+    return slot_ptr_t'(slot_t'(slot - u_column.passed_ptr_r[SLOT_W-1:0])) <= read_window;
+  endfunction
+
+  a_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(u_column.inflight_r) == 32'(u_column.up_grant_r[0]) + 32'(u_column.select_valid_r[0])
+        + 32'(u_column.down_valid_r[0]));
+  a_window_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.up_grant_r[0] || in_window(u_column.up_slot_r[0]));
+  a_window_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.select_valid_r[0] || in_window(u_column.select_slot_r[0]));
+  a_window_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.down_valid_r[0] || in_window(u_column.down_slot_r[0]));
+
+  // Records in flight keep grant order, so no record of the passed slot
+  // follows one of the read slot
+  slot_ptr_t up_distance;
+  slot_ptr_t select_distance;
+  slot_ptr_t down_distance;
+  slot_t passed_slot;
+
+  assign passed_slot = u_column.passed_ptr_r[SLOT_W-1:0];
+  assign up_distance = slot_ptr_t'(slot_t'(u_column.up_slot_r[0] - passed_slot));
+  assign select_distance = slot_ptr_t'(slot_t'(u_column.select_slot_r[0] - passed_slot));
+  assign down_distance = slot_ptr_t'(slot_t'(u_column.down_slot_r[0] - passed_slot));
+
+  a_flight_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!(u_column.down_valid_r[0] && u_column.select_valid_r[0]) || down_distance <= select_distance)
+        && (!(u_column.select_valid_r[0] && u_column.up_grant_r[0]) || select_distance <= up_distance)
+        && (!(u_column.down_valid_r[0] && u_column.up_grant_r[0]) || down_distance <= up_distance));
+  a_flight_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+    !(u_column.pushed_ahead_r && u_column.ahead_base_r == u_column.passed_ptr_r)
+        || (read_window == slot_ptr_t'(1) && (!u_column.down_valid_r[0] || down_distance != '0)
+        && (!u_column.select_valid_r[0] || select_distance != '0)
+        && (!u_column.up_grant_r[0] || up_distance != '0)));
+
+  // Between slots the last grants drain before the next slot is gathered
+  a_window_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_window == '0 || (read_window == slot_ptr_t'(1) && !u_column.granting_r
+        && u_column.settle_r <= 3'd3));
+  a_drain_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.granting_r || (!u_column.up_grant_r[0]
+        && (!u_column.select_valid_r[0] || u_column.settle_r == '0)
+        && (!u_column.down_valid_r[0] || u_column.settle_r <= 3'd1)));
+  a_fifo_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_column.u_fifo.count_r <= 5'(COL_FIFO_DEPTH)
+        && 4'(u_column.u_fifo.wr_ptr_r - u_column.u_fifo.rd_ptr_r) == 4'(u_column.u_fifo.count_r));
+
+  // Requests the arbiter holds are still raised by their regions
+  logic [REGION_ROWS-1:0] region_req;
+  logic [REGION_ROWS-1:0] region_slot_ok;
+
+  for (genvar row = 0; row < REGION_ROWS; row++) begin : g_row
+    assign region_req[row] = u_column.g_region[row].u_region.req_r;
+    assign region_slot_ok[row] = u_column.g_region[row].u_region.read_slot_r
+        == u_column.read_ptr_r[SLOT_W-1:0];
+  end
+
+  a_read_slot_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+    !(u_column.granting_r || u_column.settle_r >= 3'd3) || (region_slot_ok == '1
+        && u_column.up_slot_r[0] == u_column.read_ptr_r[SLOT_W-1:0]));
+  a_chain_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+    !(!u_column.granting_r && u_column.settle_r >= 3'd4 && 32'(since_clear_r) > PAD_STAGES + 1)
+        || (u_column.req_chain_r[0] & ~region_req) == '0);
+  a_arbiter_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+    !u_column.granting_r || ((arbiter_requests[REGION_ROWS-1:0] & ~region_req) == '0
+        && (!u_column.up_grant_r[0] || region_req[u_column.up_row_r[0][1:0]])));
+
   sgr_column #(
       .REGION_ROWS (REGION_ROWS),
       .BUFFER_DEPTH(BUFFER_DEPTH),

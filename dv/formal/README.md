@@ -29,9 +29,9 @@ assertion fails within its depth from reset. A `cover` task must reach every
 cover of its unit within its depth, and fails otherwise.
 
 The induction proofs run on bitwuzla, which finds the region buffer step in
-half a minute where yices took more than five, and the decoder cover runs on
-btormc, which reaches cycle 166 in a few seconds. Besides yices the proofs
-therefore need `bitwuzla` and `btormc` on the path.
+half a minute where yices had not finished after five minutes, and the decoder
+cover runs on btormc, which reaches cycle 166 in a few seconds. Besides yices the
+proofs therefore need `bitwuzla` and `btormc` on the path.
 
 | Task | Unit and size | Mode | Depth | Engine |
 |---|---|---|---|---|
@@ -39,7 +39,7 @@ therefore need `bitwuzla` and `btormc` on the path.
 | decoder.cover | `sgr_cmd_decoder` | cover | 180 | btormc |
 | region_buffer.prove | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63 | k-induction | 4 | smtbmc bitwuzla |
 | region_buffer.cover | as above | cover | 16 | smtbmc yices |
-| column.bmc | `sgr_column`, REGION_ROWS=4, stand-in regions | bounded | 30 | abc bmc3 |
+| column.prove | `sgr_column`, REGION_ROWS=4, stand-in regions | k-induction | 16 | smtbmc bitwuzla |
 | column.cover | as above | cover | 40 | smtbmc yices |
 | ttc.prove | `sgr_ttc`, MAX_LATENCY=63, slot, queue and V assertions | k-induction | 4 | smtbmc bitwuzla |
 | ttc.bmc | `sgr_ttc`, MAX_LATENCY=63, every assertion | bounded | 10 | abc bmc3 |
@@ -65,10 +65,10 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Trigger control | A slot is never given out again before its release | ttc.prove | `a_slot_free_at_alloc`, `a_release_owned`, `a_no_alloc_in_clear` | k-induction | 4 |
 | Trigger control | Events leave the queue in trigger order | ttc.prove, ttc.bmc | `a_events_in_queue_order` (k-induction, 4), `a_triggers_in_order` (bounded, 10) | k-induction and bounded | 4 and 10 |
 | Trigger control | V stays within the expiry window of the count, across the 32-bit wrap | ttc.prove | `a_oldest_recent` | k-induction | 4 |
-| Column readout | Credits plus records in flight plus FIFO fill is 16 | column.bmc | `a_credit_balance` | bounded | 30 |
-| Column readout | One grant per region per slot | column.bmc | `a_grant_once_per_slot`, `a_grant_requested` | bounded | 30 |
-| Column readout | Records leave in slot order | column.bmc | `a_records_in_slot_order`, `a_push_in_read_window` | bounded | 30 |
-| Column readout | Each gathered slot finishes within REGION_ROWS cycles with credit | column.bmc | `a_slot_finishes` | bounded | 30 |
+| Column readout | Credits plus records in flight plus FIFO fill is 16 | column.prove | `a_credit_balance` | k-induction | 16 |
+| Column readout | One grant per region per slot | column.prove | `a_grant_once_per_slot`, `a_grant_requested` | k-induction | 16 |
+| Column readout | Records leave in slot order | column.prove | `a_records_in_slot_order`, `a_push_in_read_window` | k-induction | 16 |
+| Column readout | Each gathered slot finishes within REGION_ROWS cycles with credit | column.prove | `a_slot_finishes` | k-induction | 16 |
 | Event builder | Events go out in queue order, header, records and end of one before the next | builder.prove | `a_item_sequence`, `a_slot_order` | k-induction | 4 |
 | Event builder | Each slot is released exactly once | builder.prove | `a_release_once`, `a_release_order`, `a_release_before_next`, `a_release_after_take` | k-induction | 4 |
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
@@ -89,9 +89,6 @@ at most, and a slot has one matched entry at most. That the region closes one
 record per crossing is an assumption of the proof (`m_marker_spacing`) and is
 checked in simulation by `a_one_alloc_per_crossing`.
 
-The column proof is bounded at 30 cycles, which covers several slots of four
-regions behind a FIFO that fills, but it is not an unbounded proof.
-
 ## Induction invariants
 
 k-induction needs every fact it relies on written as an assertion. These are
@@ -108,6 +105,13 @@ the invariants we added for it, and each is itself proved.
   pointer (`a_watch_armed`, `a_watch_stored`), the expiry target and an
   accepted write trail the count by a latency in range, and the latency
   register holds a value in range.
+- Column: the trigger items in the settling line are those seen since the
+  last clear and a clear empties it, the regions see a clear through the
+  control padding only in the cycles just after the column's own clear, the
+  arbiter holds requests that their regions still raise and none it has
+  granted, records in flight keep grant order within the passed and read
+  slots, and the last grants of a slot drain before the next one is gathered.
+  The step needs 16 cycles, the length of the settling line and a little more.
 - Event builder: the slot pointers of the trigger control side, the builder
   and each column lie within the four slots in use, the count FIFO holds the
   sums of the count table from the next slot on, every column FIFO holds
@@ -183,7 +187,7 @@ each with its reason. `make formal` reports them and does not fail on them.
 | decoder.cover | all four covers reached | cover | 180 | 18 s |
 | region_buffer.prove | pass | k-induction | 4 | 28 s |
 | region_buffer.cover | all covers reached | cover | 16 | 5 s |
-| column.bmc | pass | bounded | 30 | 31 s |
+| column.prove | pass | k-induction | 16 | 26 s |
 | column.cover | all covers reached | cover | 40 | 6 s |
 | ttc.prove | pass | k-induction | 4 | 55 s |
 | ttc.bmc | pass | bounded | 10 | 114 s |
