@@ -183,19 +183,20 @@ each with its reason. `make formal` reports them and does not fail on them.
 
 | Task | Result | Kind | Depth | Time |
 |---|---|---|---|---|
-| decoder.prove | pass | k-induction | 12 | 5 s |
-| decoder.cover | all four covers reached | cover | 180 | 18 s |
-| region_buffer.prove | pass | k-induction | 4 | 28 s |
+| decoder.prove | pass | k-induction | 12 | 4 s |
+| decoder.cover | all four covers reached | cover | 180 | 10 s |
+| region_buffer.prove | pass | k-induction | 4 | 31 s |
 | region_buffer.cover | all covers reached | cover | 16 | 5 s |
-| column.prove | pass | k-induction | 16 | 26 s |
+| column.prove | pass | k-induction | 16 | 45 s |
 | column.cover | all covers reached | cover | 40 | 6 s |
-| ttc.prove | pass | k-induction | 4 | 55 s |
-| ttc.bmc | pass | bounded | 10 | 114 s |
-| ttc.cover | all covers reached | cover | 12 | 30 s |
-| builder.prove | pass | k-induction | 4 | 118 s |
-| builder.cover | all covers reached | cover | 16 | 7 s |
+| ttc.prove | pass | k-induction | 4 | 52 s |
+| ttc.bmc | pass | bounded | 10 | 112 s |
+| ttc.cover | all covers reached | cover | 12 | 31 s |
+| builder.prove | pass | k-induction | 4 | 75 s |
+| builder.cover | all covers reached | cover | 16 | 6 s |
 
-`make formal` ran all eleven tasks in 232 s of wall time with two jobs, on the
-8-core development machine while other jobs kept its load at about 18. The
+`make formal` ran all eleven tasks in 214 s of wall time with two jobs, on the
+8-core development machine while other jobs kept its load at about 16. The
 planted faults of `faults.tsv` (`run_formal.py --faults`) each make their proof
-fail on the named property, 11 of 11.
+fail on the named property, 12 of 12. Only the trigger control's remaining
+assertions (`ttc.bmc`, among them `a_triggers_in_order`) are still bounded.
