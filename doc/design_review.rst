@@ -241,3 +241,110 @@ region change and the latency budget gave no case. These did.
        (column 1 with one record of slot 4 and one of slot 5, column 0 with 20
        records of slot 4 one per cycle). The 21 records take 22 cycles, where
        the old merge took 41. It passes.
+
+Review of the merge, clear and error-rule changes
+-------------------------------------------------
+
+This session changed the event builder's merge, the cut-off of a clear against
+a pending injection, and the specification's text on strobe errors, reply
+timing, pending internal triggers and pixel configuration loads. A reviewer
+who had only the requirements and the plan worked cases through these parts
+and recomputed the merge throughput and the empty-event latency.
+
+The merge was worked with the example of the *Event builder* section of the
+architecture, with one column alone receiving a record per cycle, with a
+column whose entry behind the head belongs to the next slot, and with the
+group FIFO full. A record written at the end of cycle ``a`` is behind the
+head in cycle ``a + 1``, so a column fed one record per cycle is granted and
+popped on consecutive cycles. With one record taken per cycle, a group holds
+one record, has one on its way and grants again, because the room check
+counts the record taken in the same cycle. Two entries therefore keep one
+record per cycle and never overflow. The popped head stays visible in its pop
+cycle, so the end condition cannot pass while a pop is on its way, and the
+5-bit slot of the entry behind cannot alias, because a slot is reused only
+after its event has ended. The header path is not touched. At 96 columns it
+is still 32 cycles (five TTC cycles, eight of fan-out, one region match,
+eleven down the column, four sum levels and three FIFO stages), 16 inside the
+limit. No fault was found.
+
+The clear against a pending injection was worked with the clear frame decoded
+in cycle 1000. The injection unit cancels in cycle 1001. An injection due in
+cycle 1010 was decided in cycle 1000, reaches the matrix input in 1001 and
+fires, and one due in 1011 would be decided in 1001 and is cancelled. The mark
+of the injection that fires reaches the trigger map in cycle 1002 and is
+emptied with it in 1003, when the clear starts. The injected pulses are
+dropped, because the regions see the clear from port cycle 1009, when they
+free every entry and drop the edges of the current crossing. The rule matches the plan, and no fault was
+found.
+
+Of the new specification text, the missing strobe, the reply value and drop
+timing, the pending internal trigger of a latency write (a mark due in port
+cycle ``P`` arrives in ``P - 8``, against a decision in cycle ``d + 2``) and
+the cycle from which a load is in force (the load at the regions in cycle
+``d + 10``, in force from ``d + 11``) all agree with the architecture. The
+text on an extra strobe does not. The TTC sends each crossing marker at phase
+1 of the crossing before, so the crossing that an extra strobe starts sends a
+marker for a crossing that never starts, and a crossing too short to have a
+phase 1 sends none. Both are shown in the table below.
+
+For the clear across the slot ring wrap, the case was worked with the builder
+at slot 31 of ring turn 0 and the last column's passed pointer at slot 1 of
+turn 1, its FIFO holding records of slots 31, 0 and 1. With ``o_clear`` rising
+in cycle ``C``, the builder drops every pop and flushes its group FIFOs and
+count FIFO from ``C``. The column base holds its read, matched and passed
+pointers at slot 0 of turn 0 and flushes its FIFO from ``C + 1``, and the
+records of grants made up to ``C`` reach it by ``C + 9`` and are dropped. The
+regions free every entry from ``C + 8`` and ignore items while the clear is
+high. The clear is at least 136 cycles long, so nothing of the old ring is
+left when it falls in cycle ``E``. The first slot after the clear is slot 0 of
+turn 0. Its item reaches the regions in ``E + 9``, after their clear has
+ended in ``E + 7``, it is counted at the column base in ``E + 16``, and its sum
+reaches the builder about ten cycles later. The builder then compares slot 0
+of turn 0 with passed pointers that are also 0, so no column counts as passed
+before it has read the slot. As written, the plan prevents the wrong record.
+The failure the top-level test found must therefore come from logic or from
+the reference model not doing what the *Clear* subsection of the
+architecture's *Column readout and matrix fan-out* states, which this review
+cannot see. The run should stay in the suite as a known failure until its
+cause is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Regular strobes come in cycles 0, 9 and 18 and an extra strobe in
+       cycle 4. The timing unit starts crossings in cycles 4, 9 and 18. The
+       markers sent at phase 1 in cycles 1, 5 and 10 make the regions start
+       crossings in cycles 9, 13 and 18. A pulse from cycle 13 to 15 is
+       recorded in the right crossing with phase 0 and ToT 1, while the
+       specification's *Clocking and conventions* says that hits from
+       cycle 13 (``s + 9``) on are exact, with phase 4 and ToT 0. Hits stay
+       wrong up to cycle 17.
+     - medium
+     - The specification states that after an extra strobe in cycle ``s``,
+       with the next regular strobe in cycle ``r``, hits up to cycle
+       ``r + 8`` (at most ``s + 16``) may be wrong and hits from ``r + 9``
+       on are exact. The reference model uses the same window.
+     - A top-level strobe-error run that puts the extra strobe at each of
+       the eight offsets and fires one pixel in every cycle up to ``r + 18``.
+       Not written yet.
+   * - A clear frame is decoded in cycle ``d`` with crossings starting in
+       ``d + 1``, ``d + 10`` and so on, and an extra strobe comes in cycle
+       ``d + 47``, one cycle after a regular one. The one-cycle crossing at
+       ``d + 46`` has no phase 1 and sends no marker, so the TTC's 16th marker
+       opens the crossing at ``d + 145``. The specification's *Clear* counts
+       crossings and ends the clear before the one at ``d + 136``, which lies
+       far outside the extra strobe's window. A trigger that selects that
+       crossing is a data event with its hits in the specification, and an
+       incomplete event without them in the design.
+     - low
+     - The specification counts only crossings that contain a phase-1
+       cycle among the 16 of a clear. Only a strobe error makes a crossing
+       without one. The reference model uses the same count.
+     - A top-level clear run with an extra strobe one cycle after a regular
+       one inside the clear and a trigger that selects the first crossing
+       after it. Not written yet.
