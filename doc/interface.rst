@@ -38,11 +38,14 @@ reset (see Reset) is never an error.
 
 A missing strobe changes nothing else. The regions, however, take their
 crossings from a marker that is sent one crossing ahead, so after an extra
-strobe in cycle ``s`` they keep the old rhythm until the crossing that starts
-in cycle ``s + 9``. A hit in a port cycle from the start of the crossing that
-the extra strobe cuts short up to cycle ``s + 8`` may be recorded with a
-wrong crossing, phase or ToT, and so may the ToT of any pulse that is high in
-cycle ``s``. Hits from cycle ``s + 9`` on are exact again.
+strobe in cycle ``s`` they follow markers that no longer match the crossings
+until one crossing after the next regular strobe. With that strobe in cycle
+``r`` (at most ``s + 8``), a hit in a port cycle from the start of the
+crossing that the extra strobe cuts short up to cycle ``r + 8`` may be
+recorded with a wrong crossing, phase or ToT, and so may the ToT of any pulse
+that is high in cycle ``s``. Hits from cycle ``r + 9`` on are exact again.
+For example, with regular strobes in cycles 0, 9 and 18 and an extra one in
+cycle 4, hits up to cycle 17 may be wrong.
 
 The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
 crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
