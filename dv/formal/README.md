@@ -183,20 +183,20 @@ each with its reason. `make formal` reports them and does not fail on them.
 
 | Task | Result | Kind | Depth | Time |
 |---|---|---|---|---|
-| decoder.prove | pass | k-induction | 12 | 4 s |
-| decoder.cover | all four covers reached | cover | 180 | 10 s |
-| region_buffer.prove | pass | k-induction | 4 | 31 s |
+| decoder.prove | pass | k-induction | 12 | 3 s |
+| decoder.cover | all four covers reached | cover | 180 | 11 s |
+| region_buffer.prove | pass | k-induction | 4 | 19 s |
 | region_buffer.cover | all covers reached | cover | 16 | 5 s |
-| column.prove | pass | k-induction | 16 | 45 s |
-| column.cover | all covers reached | cover | 40 | 6 s |
-| ttc.prove | pass | k-induction | 4 | 52 s |
-| ttc.bmc | pass | bounded | 10 | 112 s |
-| ttc.cover | all covers reached | cover | 12 | 31 s |
-| builder.prove | pass | k-induction | 4 | 75 s |
+| column.prove | pass | k-induction | 16 | 40 s |
+| column.cover | all covers reached | cover | 40 | 5 s |
+| ttc.prove | pass | k-induction | 4 | 34 s |
+| ttc.bmc | pass | bounded | 10 | 89 s |
+| ttc.cover | all covers reached | cover | 12 | 18 s |
+| builder.prove | pass | k-induction | 4 | 68 s |
 | builder.cover | all covers reached | cover | 16 | 6 s |
 
-`make formal` ran all eleven tasks in 214 s of wall time with two jobs, on the
-8-core development machine while other jobs kept its load at about 16. The
+`make formal` ran all eleven tasks in 174 s of wall time with two jobs, on the
+8-core development machine while other jobs kept its load at about 13. The
 planted faults of `faults.tsv` (`run_formal.py --faults`) each make their proof
 fail on the named property, 12 of 12. Only the trigger control's remaining
 assertions (`ttc.bmc`, among them `a_triggers_in_order`) are still bounded.
