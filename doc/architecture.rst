@@ -666,13 +666,18 @@ two cycles after taking an event before it trusts them. At the end it pushes
 ``ENC_END``, returns the slot one cycle later and pulses
 ``o_cnt_internal_error`` if the records merged differ from the sum.
 
-Clear ends the event being merged at once. At most the two records already in
-the item FIFO go ahead of its ``ENC_END``, and its slot is not returned,
-because the TTC frees all slots at the end of the clear. If the item FIFO is
-full when clear rises, the builder leaves the merge and pushes ``ENC_END`` as
-soon as there is room. It must not wait in the merge state, because in PRBS
-mode the encoder can stay stalled for the whole clear, and the slot pointer
-of the cut event would then match records of the new slot ring. While clear
+Clear ends the event being merged at once and pushes no ``ENC_END``. Its slot
+is not returned, because the TTC frees all slots at the end of the clear. The
+builder leaves the merge state in the first clear cycle, because in PRBS mode
+the encoder can stay stalled for the whole clear, and the slot pointer of the
+cut event would then match records of the new slot ring. The records already
+in the item FIFO still go to the encoder, which sends every word that they
+fill. The encoder drops the partial last word when the next header arrives,
+because its zero fill would read as records. For example, a record in column 2,
+row 0 followed by 37 bits of fill would read as a second record in column 2,
+row 1 with only pixel 15 fired, phase 0 and ToT 0. A receiver therefore finds
+the records of a cut event up to the next header, and the last of them can be
+incomplete. While clear
 is high the builder pops and drops every column record (which covers the
 cycles before the columns see the clear), flushes the sum pipeline, the count
 FIFO and the group FIFOs, and treats each event it takes as header-only.

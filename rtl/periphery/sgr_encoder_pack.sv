@@ -2,7 +2,8 @@
 // one word, and each chunk is placed at the current fill position of the word
 // being built. The fill position runs one stage ahead of the data, so the
 // variable shift is split over two stages (bytes, then bits) and the last
-// stage only ORs the chunk into the accumulator.
+// stage only ORs the chunk into the accumulator. A restart drops a partial
+// word that no end item has flushed.
 module sgr_encoder_pack
   import sgr_pkg::*;
 #(
@@ -12,6 +13,7 @@ module sgr_encoder_pack
     input  logic                i_clk,
     input  logic                i_rst_n,
     input  logic                i_advance,
+    input  logic                i_restart,
     input  logic                i_valid,
     input  logic                i_end,
     input  logic [  CODE_W-1:0] i_code,
@@ -58,7 +60,7 @@ module sgr_encoder_pack
   assign fill_sum = CHUNK_LENGTH_W'(fill_r) + chunk_length;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       chunk_index_r <= '0;
       fill_r <= '0;
     end else if (i_advance && i_valid) begin
@@ -154,7 +156,7 @@ module sgr_encoder_pack
   assign o_word = merged;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_restart) begin
       accumulator_r <= '0;
     end else if (i_advance && placed_valid_r) begin
       if (placed_flush_r) begin
@@ -180,6 +182,9 @@ module sgr_encoder_pack
   a_end_realigns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_advance && i_valid && i_end |=> fill_r == '0 && chunk_index_r == '0);
+  a_restart_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_restart |-> !i_valid && !chunk_valid_r && !byte_valid_r && !placed_valid_r);
   a_chunk_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chunk_index_r < CHUNK_W'(CHUNKS));
 `endif

@@ -4,8 +4,9 @@
 // header leaves as soon as that sum is there. The records are merged from the
 // column FIFOs, and the event ends and its slot is returned only when every
 // column has passed the slot and no record of it is left in a column head or
-// in the merge tree. While the link is in PRBS mode no event is taken, so
-// events keep their queue entries and slots until the mode ends.
+// in the merge tree. A clear ends a data event at once and without an end
+// item. While the link is in PRBS mode no event is taken, so events keep
+// their queue entries and slots until the mode ends.
 module sgr_event_builder
   import sgr_pkg::*;
 #(
@@ -236,9 +237,9 @@ module sgr_event_builder
 
   assign merge_done = (settle_r == '0) && all_passed_r && !merge_pending && merge_empty;
   assign close_data = (state_r == ST_MERGE) && !i_clear && merge_done && item_ready;
-  assign close_clear = (state_r == ST_MERGE) && i_clear && item_ready;
+  assign close_clear = (state_r == ST_MERGE) && i_clear;
   assign close_plain = (state_r == ST_CLOSE) && item_ready;
-  assign push_end = close_data || close_clear || close_plain;
+  assign push_end = close_data || close_plain;
 
   always_comb begin
     state_nxt = state_r;
@@ -251,8 +252,6 @@ module sgr_event_builder
       ST_MERGE: begin
         if (close_data || close_clear) begin
           state_nxt = ST_IDLE;
-        end else if (i_clear) begin
-          state_nxt = ST_CLOSE;
         end
       end
       ST_CLOSE: begin
@@ -272,7 +271,8 @@ module sgr_event_builder
     end
   end
 
-  // Items to the encoder
+  // Items to the encoder. An event cut by a clear gets no end item, so the
+  // encoder drops its partial last word, whose zero fill would read as records.
   logic item_push;
   enc_item_t item;
   logic [$clog2(ITEM_DEPTH):0] item_level_unused;
@@ -407,6 +407,8 @@ module sgr_event_builder
       clear_d_r <= i_clear;
       if (item_push) begin
         in_event_r <= (item.kind != ENC_END);
+      end else if (close_clear) begin
+        in_event_r <= 1'b0;
       end
       if (take_event) begin
         header_count_r <= header.record_count;

@@ -2,7 +2,9 @@
 // hitmap tree, phase and ToT) that is assembled over four stages and packed
 // MSB first into 64-bit data words. A header waits until the pipeline has
 // drained, so the padded last word of the previous event leaves first, and
-// then goes straight to the output as its own control word.
+// then goes straight to the output as its own control word. A header also
+// drops the partial word of an event that a clear cut short, because its
+// zero fill would read as records.
 module sgr_hit_encoder
   import sgr_pkg::*;
 (
@@ -296,6 +298,7 @@ module sgr_hit_encoder
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_advance   (advance),
+      .i_restart   (take_header),
       .i_valid     (s4_valid_r),
       .i_end       (s4_end_r),
       .i_code      (s4_code_r),

@@ -324,6 +324,12 @@ module tb_builder;
     case (it.kind)
       ENC_HEADER: begin
         header_t h;
+        // A data event cut by a clear has no end item, and the next header ends it
+        if (in_event && current_cut && current.data) begin
+          cut_events++;
+          events_done++;
+          in_event = 1'b0;
+        end
         if (in_event) fail("header before the end of the previous event");
         if (sent.size() == 0) fail("header with no event taken");
         current = sent.pop_front();
@@ -368,6 +374,13 @@ module tb_builder;
         int unsigned want;
         if (!in_event) fail("end outside an event");
         want = (current.records > MAX_RECORDS) ? MAX_RECORDS : current.records;
+        if (current.data && current_cut && forwarded != want)
+          fail($sformatf(
+               "event of generation %0d cut by a clear after %0d of %0d records has an end item",
+               current.generation,
+               forwarded,
+               want
+               ));
         if (current.data && !current_cut && forwarded != want)
           fail($sformatf(
                "event of generation %0d sent %0d records, expected %0d",
@@ -378,7 +391,6 @@ module tb_builder;
         if (current.data && !current_cut && current.sum != current.records) internal_expected++;
         event_span = (forwarded != 0) ? last_record_cycle - first_record_cycle + 1 : 0;
         event_records = forwarded;
-        if (current_cut && current.data) cut_events++;
         in_event = 1'b0;
         events_done++;
       end
@@ -550,7 +562,8 @@ module tb_builder;
 
   task automatic wait_done(int unsigned limit);
     int unsigned guard = 0;
-    while (requests.size() != 0 || queue.size() != 0 || sent.size() != 0 || in_event ||
+    while (requests.size() != 0 || queue.size() != 0 || sent.size() != 0 ||
+           (in_event && !(current_cut && current.data)) ||
            pulses.size() != 0 || alloc_ptr != release_ptr || item_valid) begin
       @(negedge clk);
       guard++;
@@ -720,6 +733,8 @@ module tb_builder;
         idle(10);
         ready_pct = saved_ready;
         while (clear_left != 0) @(negedge clk);
+        idle(FANOUT_DELAY + 20);
+        request(1'b0, 4, 1'b0, 0);
         idle(300);
         wait_done(20000);
         if (cut_events != cut_before + 1) fail("event with records in the group buffers not cut");

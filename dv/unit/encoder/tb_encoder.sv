@@ -43,11 +43,13 @@ module tb_encoder;
     header_t header;
     col_record_t records[$];
     bit check_example;
+    bit cut;
   } exp_event_t;
 
   exp_event_t expected[$];
   int unsigned events_checked = 0;
   int unsigned records_checked = 0;
+  int unsigned cut_records = 0;
   bit measuring = 1'b0;
   longint unsigned measure_bits = 0;
   longint unsigned measure_records = 0;
@@ -62,6 +64,7 @@ module tb_encoder;
     ev.header = '0;
     ev.records.delete();
     ev.check_example = 1'b0;
+    ev.cut = 1'b0;
     return ev;
   endfunction
 
@@ -94,9 +97,11 @@ module tb_encoder;
       next.record = ev.records[i];
       send(next);
     end
-    next = '0;
-    next.kind = ENC_END;
-    send(next);
+    if (!ev.cut) begin
+      next = '0;
+      next.kind = ENC_END;
+      send(next);
+    end
   endtask
 
   function automatic header_t random_header(int unsigned records);
@@ -145,10 +150,24 @@ module tb_encoder;
   bit in_event = 1'b0;
   longint unsigned header_seen_cycle;
 
+  // A cut event may end inside a record, which the decoder then leaves out
+  bit cut_mode = 1'b0;
+  bit ran_out = 1'b0;
+  string held_errors[$];
+
+  function automatic void report(string message);
+    if (cut_mode) held_errors.push_back(message);
+    else $error("%s", message);
+  endfunction
+
   function automatic int unsigned take_bits(int unsigned n);
     int unsigned value = 0;
     for (int unsigned i = 0; i < n; i++) begin
       if (stream_pos >= stream.size()) begin
+        if (cut_mode) begin
+          ran_out = 1'b1;
+          return value;
+        end
         $error("encoder seed %0d cycle %0d: event %0d runs past its data words", seed, cycle,
                events_checked);
         return value;
@@ -217,7 +236,9 @@ module tb_encoder;
     int prev_row = 0;
     int unsigned total_bits;
     int unsigned words_needed;
+    int unsigned whole = 0;
     stream_pos = 0;
+    ran_out = 1'b0;
     foreach (ev.records[i]) begin
       col_record_t r;
       int form, col, row, start;
@@ -228,6 +249,8 @@ module tb_encoder;
       phase_t first_phase;
       r = ev.records[i];
       start = stream_pos;
+      cut_mode = ev.cut;
+      held_errors.delete();
       if (take_bits(1) == 0) begin
         form = 0;
         col  = prev_col;
@@ -242,39 +265,39 @@ module tb_encoder;
         row  = int'(take_bits(7));
       end
       if (col != int'(r.col) || row != int'(r.row))
-        $error(
-            "encoder seed %0d event %0d record %0d: address expected %0d,%0d seen %0d,%0d",
-            seed,
-            events_checked,
-            i,
-            r.col,
-            r.row,
-            col,
-            row
-        );
+        report($sformatf(
+               "encoder seed %0d event %0d record %0d: address expected %0d,%0d seen %0d,%0d",
+               seed,
+               events_checked,
+               i,
+               r.col,
+               r.row,
+               col,
+               row
+               ));
       if (form != expected_form(prev_col, prev_row, int'(r.col), int'(r.row)))
-        $error(
-            "encoder seed %0d event %0d record %0d: address form expected %0d seen %0d",
-            seed,
-            events_checked,
-            i,
-            expected_form(
-                prev_col, prev_row, int'(r.col), int'(r.row)
-            ),
-            form
-        );
+        report($sformatf(
+               "encoder seed %0d event %0d record %0d: address form expected %0d seen %0d",
+               seed,
+               events_checked,
+               i,
+               expected_form(
+                   prev_col, prev_row, int'(r.col), int'(r.row)
+               ),
+               form
+               ));
       prev_col = int'(r.col);
       prev_row = int'(r.row);
       hitmap   = decode_tree();
       if (hitmap != r.data.hitmap)
-        $error(
-            "encoder seed %0d event %0d record %0d: hitmap expected %h seen %h",
-            seed,
-            events_checked,
-            i,
-            r.data.hitmap,
-            hitmap
-        );
+        report($sformatf(
+               "encoder seed %0d event %0d record %0d: hitmap expected %h seen %h",
+               seed,
+               events_checked,
+               i,
+               r.data.hitmap,
+               hitmap
+               ));
       all_same = 1'b1;
       first_phase = '0;
       for (int p = REGION_PIXELS - 1; p >= 0; p--)
@@ -283,39 +306,39 @@ module tb_encoder;
       if (r.data.hitmap[p] && r.data.phase[p] != first_phase) all_same = 1'b0;
       shared = (take_bits(1) == 0);
       if (shared != all_same)
-        $error(
-            "encoder seed %0d event %0d record %0d: shared phase form expected %0d seen %0d",
-            seed,
-            events_checked,
-            i,
-            all_same,
-            shared
-        );
+        report($sformatf(
+               "encoder seed %0d event %0d record %0d: shared phase form expected %0d seen %0d",
+               seed,
+               events_checked,
+               i,
+               all_same,
+               shared
+               ));
       if (shared) begin
         shared_phase = take_bits(4);
         if (shared_phase != int'(first_phase))
-          $error(
-              "encoder seed %0d event %0d record %0d: phase expected %0d seen %0d",
-              seed,
-              events_checked,
-              i,
-              first_phase,
-              shared_phase
-          );
+          report($sformatf(
+                 "encoder seed %0d event %0d record %0d: phase expected %0d seen %0d",
+                 seed,
+                 events_checked,
+                 i,
+                 first_phase,
+                 shared_phase
+                 ));
       end else begin
         for (int p = 0; p < REGION_PIXELS; p++) begin
           if (r.data.hitmap[p]) begin
             int unsigned ph = take_bits(4);
             if (ph != int'(r.data.phase[p]))
-              $error(
-                  "encoder seed %0d event %0d record %0d: pixel %0d phase expected %0d seen %0d",
-                  seed,
-                  events_checked,
-                  i,
-                  p,
-                  r.data.phase[p],
-                  ph
-              );
+              report($sformatf(
+                     "encoder seed %0d event %0d record %0d: pixel %0d phase expected %0d seen %0d",
+                     seed,
+                     events_checked,
+                     i,
+                     p,
+                     r.data.phase[p],
+                     ph
+                     ));
           end
         end
       end
@@ -323,15 +346,15 @@ module tb_encoder;
         if (r.data.hitmap[p]) begin
           int unsigned tot = take_bits(4);
           if (tot != int'(r.data.tot[p]))
-            $error(
-                "encoder seed %0d event %0d record %0d: pixel %0d ToT expected %0d seen %0d",
-                seed,
-                events_checked,
-                i,
-                p,
-                r.data.tot[p],
-                tot
-            );
+            report($sformatf(
+                   "encoder seed %0d event %0d record %0d: pixel %0d ToT expected %0d seen %0d",
+                   seed,
+                   events_checked,
+                   i,
+                   p,
+                   r.data.tot[p],
+                   tot
+                   ));
         end
       end
       if (ev.check_example && i == 1) begin
@@ -339,27 +362,47 @@ module tb_encoder;
         for (int b = start; b < stream_pos; b++) seen = {seen, stream[b] ? "1" : "0"};
         example_bits = seen;
         if (seen != EXAMPLE_BITS)
-          $error("encoder seed %0d: worked example expected %s seen %s", seed, EXAMPLE_BITS, seen);
+          report($sformatf(
+                 "encoder seed %0d: worked example expected %s seen %s", seed, EXAMPLE_BITS, seen));
       end
       if (measuring) begin
         measure_bits += longint'(stream_pos - start);
         measure_records++;
       end
+      cut_mode = 1'b0;
+      if (ran_out) break;
+      foreach (held_errors[k]) $error("%s", held_errors[k]);
+      whole++;
       records_checked++;
+    end
+    cut_mode = 1'b0;
+    if (ev.cut) begin
+      // The partial last word is dropped, so nothing but record bits is left
+      if (!ran_out && stream_pos != stream.size())
+        $error(
+            "encoder seed %0d event %0d: cut event carries %0d fill bits after %0d records",
+            seed,
+            events_checked,
+            stream.size() - stream_pos,
+            whole
+        );
+      cut_records += whole;
+      return;
     end
     total_bits   = stream_pos;
     words_needed = (total_bits + WORD_W - 1) / WORD_W;
     if (stream_words != words_needed)
-      $error(
-          "encoder seed %0d event %0d: data words expected %0d seen %0d",
-          seed,
-          events_checked,
-          words_needed,
-          stream_words
-      );
+      report($sformatf(
+             "encoder seed %0d event %0d: data words expected %0d seen %0d",
+             seed,
+             events_checked,
+             words_needed,
+             stream_words
+             ));
     for (int b = stream_pos; b < stream.size(); b++)
     if (stream[b]) begin
-      $error("encoder seed %0d event %0d: padding bit %0d is not zero", seed, events_checked, b);
+      report($sformatf(
+             "encoder seed %0d event %0d: padding bit %0d is not zero", seed, events_checked, b));
       break;
     end
     if (measuring) measure_words += stream_words;
@@ -520,6 +563,35 @@ module tb_encoder;
     end
   endtask
 
+  // Events cut short by a clear, each followed by a whole one
+  task automatic cut_events(int unsigned count);
+    for (int unsigned e = 0; e < count; e++) begin
+      exp_event_t  ev;
+      int unsigned n;
+      int unsigned col;
+      int unsigned row;
+      ev = empty_event();
+      ev.cut = 1'b1;
+      n = $urandom % 12;
+      col = $urandom % 90;
+      row = $urandom % 40;
+      for (int unsigned i = 0; i < n; i++) begin
+        row += 1 + $urandom % 3;
+        ev.records.push_back(make_record(col, row, random_hitmap(), $urandom % 2 == 0));
+      end
+      ev.header = random_header(n + 1 + $urandom % 8);
+      send_event(ev);
+      ev = empty_event();
+      n  = 1 + $urandom % 6;
+      for (int unsigned i = 0; i < n; i++) begin
+        ev.records.push_back(make_record(
+                             $urandom % 96, $urandom % 80, random_hitmap(), $urandom % 2 == 0));
+      end
+      ev.header = random_header(n);
+      send_event(ev);
+    end
+  endtask
+
   // Clusters of the rate test at 48 x 40 regions, merged in column order
   task automatic rate_events(int unsigned count);
     for (int unsigned e = 0; e < count; e++) begin
@@ -616,6 +688,7 @@ module tb_encoder;
     header_latency();
     worked_example();
     corner_events();
+    cut_events(60);
     random_events(300);
     drain();
 
@@ -640,6 +713,7 @@ module tb_encoder;
     measuring = 1'b0;
 
     if (example_bits != EXAMPLE_BITS) $error("encoder seed %0d: worked example not checked", seed);
+    if (cut_records == 0) $error("encoder seed %0d: no record of a cut event checked", seed);
     if (events_checked < 700)
       $error("encoder seed %0d: only %0d events checked", seed, events_checked);
     average = real'(measure_bits) / real'(measure_records);
@@ -649,7 +723,8 @@ module tb_encoder;
       $error(
           "encoder seed %0d: average %.2f bits per record over %.1f", seed, average, RATE_BITS_MAX
       );
-    $display("encoder: %0d events, %0d records checked", events_checked, records_checked);
+    $display("encoder: %0d events, %0d records checked, %0d of them in cut events", events_checked,
+             records_checked, cut_records);
     $display("PASS");
     $finish;
   end
