@@ -877,11 +877,19 @@ Yosys      about 0.4 s to          ``make elab`` reads the larger builds with
 
 In simulation the region is written so that a quiet cycle costs little.
 Each storage write is one whole word under a rare enable (marker, broadcast
-item, grant or pulse end), and the buffer's slot assertion looks at the
-entries only in a cycle with a trigger item. The test builds use Verilator
-with assertions on and random initial state. The chip runs in the top-level
-tests at 4 x 4, 8 x 4 and 4 x 8 regions, the column unit tests go up to 80
-rows and the event builder unit tests up to 96 columns.
+item, grant or pulse end). Verilator samples and evaluates every concurrent
+assertion in every cycle, and a compare over the twelve entries inside a
+property can cost more than the region's own logic. The buffer's entry
+checks (one matched entry per slot, distinct keys of the unmatched entries,
+expiry and read order) therefore compare the entries in a clocked block only
+in the cycles that can break them, and their properties test a one-bit flag.
+The formal proof reads the key, expiry and order checks straight from the
+entries in the same cycle. The synchronizer checks its fixed delay against
+a reset history rather than a sequence, which Verilator would step in every
+cycle. The test builds use Verilator with assertions on and random initial
+state. The chip runs in the top-level tests at 4 x 4, 8 x 4 and 4 x 8
+regions, the column unit tests go up to 80 rows and the event builder unit
+tests up to 96 columns.
 
 There is no layout target in the Makefile yet. A 4 x 8 region slice is about
 80,000 flip-flops at depth 12. We plan to lay the region out once as a hard

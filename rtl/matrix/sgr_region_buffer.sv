@@ -243,7 +243,7 @@ module sgr_region_buffer
   localparam int unsigned COUNT_W = $clog2(BUFFER_DEPTH + 1);
 
   entry_set_t occupied;
-  entry_set_t unmatched_keys_equal;
+  entry_set_t unmatched;
   logic slot_taken_r;
   logic trigger_r;
   logic expire_r;
@@ -273,19 +273,7 @@ module sgr_region_buffer
   endfunction
 
   assign occupied = ~free_r;
-
-  // Unmatched entries whose key equals that of another unmatched entry
-  always_comb begin
-    unmatched_keys_equal = '0;
-    for (int e = 0; e < BUFFER_DEPTH; e++) begin
-      for (int f = 0; f < BUFFER_DEPTH; f++) begin
-        if (e != f && occupied[e] && occupied[f] && !matched_r[e] && !matched_r[f]
-            && key_view[e] == key_view[f]) begin
-          unmatched_keys_equal[e] = 1'b1;
-        end
-      end
-    end
-  end
+  assign unmatched = occupied & ~matched_r;
 
   // The slot check runs only with a trigger item, to keep simulation cheap
   always_ff @(posedge i_clk) begin
@@ -351,19 +339,88 @@ module sgr_region_buffer
     shadow_count_r == COUNT_W'($countones(matched_r)));
   // Each grant reads the oldest matched entry, and a matched entry leaves
   // the matched set only through its own grant
-  a_read_in_match_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !grant || (shadow_count_r != '0 && index_of(read_select) == shadow_order_r[0]));
   a_matched_until_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~matched_r) == '0);
   a_one_match_per_trigger :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !trigger || (bcast_hits & (bcast_hits - 1'b1)) == '0);
+  // Order, expiry and key checks
+  // The proof reads them straight from the entries. Simulation compares the
+  // entries only in the cycles that can break a check, to keep the 7,680
+  // regions cheap, and flags a failure one cycle late. Two keys can become
+  // equal only through a key write or an entry that joins the unmatched set.
+  logic order_broken;
+  logic expire_missed;
+  logic keys_equal;
+
+`ifdef FORMAL
+  entry_set_t unmatched_keys_equal;
+
+  always_comb begin
+    unmatched_keys_equal = '0;
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      for (int f = 0; f < BUFFER_DEPTH; f++) begin
+        if (e != f && unmatched[e] && unmatched[f] && key_view[e] == key_view[f]) begin
+          unmatched_keys_equal[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign order_broken = grant && (shadow_count_r == '0
+      || index_of(read_select) != shadow_order_r[0]);
+  assign expire_missed = expire_r
+      && (unmatched & ~alloc_select_r & stamp_match(expire_key_r)) != '0;
+  assign keys_equal = (unmatched_keys_equal != '0);
+`else
+  entry_set_t unmatched_last_r;
+  logic keys_written_r;
+  logic keys_equal_r;
+  logic expire_missed_r;
+  logic order_broken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keys_written_r <= 1'b0;
+      unmatched_last_r <= '0;
+      keys_equal_r <= 1'b0;
+      expire_missed_r <= 1'b0;
+      order_broken_r <= 1'b0;
+    end else begin
+      keys_written_r <= alloc || (trigger && bcast_hits != '0);
+      unmatched_last_r <= unmatched;
+      keys_equal_r <= 1'b0;
+      if (keys_written_r || (unmatched & ~unmatched_last_r) != '0) begin
+        for (int e = 0; e < BUFFER_DEPTH; e++) begin
+          for (int f = e + 1; f < BUFFER_DEPTH; f++) begin
+            if (unmatched[e] && unmatched[f] && key_view[e] == key_view[f]) begin
+              keys_equal_r <= 1'b1;
+            end
+          end
+        end
+      end
+      expire_missed_r <= 1'b0;
+      if (expire_r) begin
+        expire_missed_r <= (unmatched & ~alloc_select_r & stamp_match(expire_key_r)) != '0;
+      end
+      order_broken_r <= 1'b0;
+      if (grant) begin
+        order_broken_r <= shadow_count_r == '0 || index_of(read_select) != shadow_order_r[0];
+      end
+    end
+  end
+
+  assign order_broken = order_broken_r;
+  assign expire_missed = expire_missed_r;
+  assign keys_equal = keys_equal_r;
+`endif
+
+  a_read_in_match_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !order_broken);
   a_expired_freed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !expire_r || (occupied & ~matched_r & ~alloc_select_r & stamp_match(expire_key_r)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !expire_missed);
   a_stamps_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unmatched_keys_equal == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !keys_equal);
 
 `ifdef FORMAL
   // Every queued index is a matched entry
