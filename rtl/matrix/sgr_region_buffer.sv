@@ -128,7 +128,6 @@ module sgr_region_buffer
   assign tot_write = i_done & pointer_valid_r;
 
   // Broadcast compare
-  // It runs only with an item on the bus, to keep simulation cheap.
   always_comb begin
     bcast_hits = '0;
     if (bcast_valid) begin
@@ -140,8 +139,7 @@ module sgr_region_buffer
 
   // Matched entry of the read slot
   // There is at most one, since a slot belongs to one trigger and a region
-  // holds one record per crossing. The compare is skipped while nothing is
-  // matched, to keep simulation cheap.
+  // holds one record per crossing.
   always_comb begin
     read_select = '0;
     if (matched_r != '0) begin

@@ -65,7 +65,6 @@ module sgr_region_front
   assign rise = i_sample & ~history_r & ~i_mask & ~blocked & {REGION_PIXELS{running_r && !i_clear}};
 
   // ToT counting
-  // Counts are compared only on a marker, to keep simulation cheap
   assign tot_step = tracking_r & i_sample & {REGION_PIXELS{i_bx_start}};
 
   always_comb begin
