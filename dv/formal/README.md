@@ -10,7 +10,12 @@ Yosys reads the RTL with `read_slang -D FORMAL`. It takes immediate assertions
 and concurrent assertions of one expression, so each multi-cycle property
 (`|=>`, `##`, `$stable`) is kept for simulation under `ifndef FORMAL` and has a
 one-expression twin built on helper registers. Proof-only helpers, induction
-invariants and the covers sit under `ifdef FORMAL`. Yosys defines `SYNTHESIS`,
+invariants and the covers sit under `ifdef FORMAL`. The region buffer's
+`a_stamps_distinct`, `a_expired_freed` and `a_read_in_match_order` compare the
+entries in every cycle in the proof, while simulation compares them only in the
+cycles that can break them (a key write, an entry joining the unmatched set, an
+expiry, a grant) and reports a failure one cycle later, so a failure in the
+cycle before a reset is not reported there. Yosys defines `SYNTHESIS`,
 which turns the assertion blocks off. `assertions_on.sv` undefines it, so the
 files listed after it in a proof carry their assertions and the shared files
 listed before it (`sgr_fifo`, `sgr_ttc_maps`) do not.
