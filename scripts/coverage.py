@@ -33,15 +33,22 @@ def read_list(name):
 
 
 def expected_runs(pattern):
+    """Runs that must have written data, and the known failures, whose data is merged when present."""
     waived = {name for name, _, _ in read_list("uninstrumented")}
+    cover_only = {name for name, _, _ in read_list("cover_only")}
+    known = run_tests.known_failures()
     runs = []
+    optional = []
+    every = set()
     for suite, _, _, runs_file in run_tests.suites():
         for entry in run_tests.read_runs(runs_file):
             full = f"{suite}.{entry[0]}"
-            if full not in waived and re.search(pattern, full):
-                runs.append(full)
-    unknown = waived - {f"{s}.{e[0]}" for s, _, _, f in run_tests.suites() for e in run_tests.read_runs(f)}
-    return runs, sorted(unknown)
+            every.add(full)
+            if full in waived or not re.search(pattern, full):
+                continue
+            (optional if full in known else runs).append(full)
+    unknown = sorted((waived | cover_only) - every)
+    return runs, optional, unknown
 
 
 def newest_rtl():
@@ -96,21 +103,25 @@ def expand(lines_field, default):
 def main():
     failures = []
     pattern = sys.argv[1] if len(sys.argv) > 1 else ""
-    runs, unknown = expected_runs(pattern)
+    runs, optional, unknown = expected_runs(pattern)
     for name in unknown:
-        failures.append(f"dv/coverage/uninstrumented names a run that does not exist: {name}")
+        failures.append(f"a list of dv/coverage names a run that does not exist: {name}")
     files = []
     missing = []
     stale = []
+    left_out = []
     oldest_allowed = newest_rtl()
-    for name in runs:
+    for name in runs + optional:
         path = os.path.join(DATA, f"{name}.dat")
-        if not os.path.isfile(path):
-            missing.append(name)
-        elif os.path.getmtime(path) < oldest_allowed:
-            stale.append(name)
-        else:
+        fresh = os.path.isfile(path) and os.path.getmtime(path) >= oldest_allowed
+        if fresh:
             files.append(path)
+        elif name in optional:
+            left_out.append(name)
+        elif not os.path.isfile(path):
+            missing.append(name)
+        else:
+            stale.append(name)
     for name in missing:
         failures.append(f"no coverage data for run {name} (run make test first, or the run failed)")
     for name in stale:
@@ -194,14 +205,14 @@ def main():
             failures.append(f"cover point {name} is not in the coverage data")
         elif count == 0:
             failures.append(f"cover point {name} was not hit")
-    return report(failures, table, (line_total, branch_total), cover, rules, len(files))
+    return report(failures, table, (line_total, branch_total), cover, rules, len(files), left_out)
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report(failures, table, totals, cover, rules, merged_runs=0):
+def report(failures, table, totals, cover, rules, merged_runs=0, left_out=()):
     out = ["# Coverage", ""]
     if table is not None:
         (line_hit, line_all), (branch_hit, branch_all) = totals
@@ -213,6 +224,10 @@ def report(failures, table, totals, cover, rules, merged_runs=0):
         out.append(f"| **total** | {line_hit}/{line_all} | {percent(line_hit, line_all):.1f} "
                    f"| {branch_hit}/{branch_all} | {percent(branch_hit, branch_all):.1f} |")
         out += ["", f"{len(rules)} exclusions are listed in dv/coverage/exclusions.", ""]
+        for name in left_out:
+            out.append(f"Not merged: {name}, a known failure that wrote no data (see dv/known_failures).")
+        if left_out:
+            out.append("")
     if cover:
         hit = sum(1 for _, count, _ in cover if count)
         out += [f"## Cover points: {hit} of {len(cover)} hit", "", "| Cover point | Count | Expected in |",

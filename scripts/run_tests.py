@@ -18,7 +18,10 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+SGR_COVERAGE"]
+# Line coverage (with its branch points) of the RTL and the cover points; the
+# control file turns line coverage of the testbench off
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+SGR_COVERAGE", "dv/coverage/testbench.vlt"]
+COVER_ONLY_FLAGS = ["--coverage-user"]
 COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
 
 
@@ -135,19 +138,25 @@ def known_failures():
     return known
 
 
+def coverage_list(name):
+    """Runs named in a list of dv/coverage, one a line with its reason."""
+    with open(os.path.join(ROOT, "dv", "coverage", name), encoding="utf-8") as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def instrument(job):
-    """Coverage build and data file for a job, unless dv/coverage/uninstrumented lists its run."""
+    """Coverage build and data file for a job. The runs of dv/coverage/uninstrumented
+    get neither, and those of dv/coverage/cover_only get the cover points alone."""
     suite, overrides, name, plusargs = job[0], job[3], job[4], job[5]
     full = f"{suite}.{name}"
-    with open(os.path.join(ROOT, "dv", "coverage", "uninstrumented"), encoding="utf-8") as handle:
-        waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    if full in waived:
+    if full in coverage_list("uninstrumented"):
         return job
+    flags = COVER_ONLY_FLAGS if full in coverage_list("cover_only") else COVERAGE_FLAGS
     data = os.path.join(COVERAGE_DATA, f"{full}.dat")
     os.makedirs(COVERAGE_DATA, exist_ok=True)
     if os.path.exists(data):
         os.remove(data)
-    return job[:3] + (overrides + tuple(COVERAGE_FLAGS), name,
+    return job[:3] + (overrides + tuple(flags), name,
                       plusargs + (f"+verilator+coverage+file+{data}",)) + job[6:]
 
 
