@@ -87,22 +87,26 @@ endtask
 
 // A frame of every kind whose second symbol has one bit flipped, so it is
 // bad but its first symbol still names the kind, each between good triggers
-// on hits. Then good no-op frames and a global pulse to bit 4 alone, which
-// has no effect. Every bad frame must count one command error.
+// on hits. Then sync frames whose second symbol is valid but not 31, good
+// no-op frames and a global pulse to bit 4 alone, which has no effect. Every
+// bad frame must count one command error.
 task automatic test_commands();
   int unsigned latency = 100;
   int unsigned first_values[11] = '{0, 5, 16, 17, 18, 19, 20, 21, 22, 23, 24};
+  int unsigned rounds = 16;
   longint start;
   chip_reset();
   lock_link();
   set_latency(latency);
   start = crossing + 8;
-  for (int round = 0; round < 14; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     hit_and_trigger(start + 30 * round, latency);
     if (round < 11) begin
       bit [7:0] second = tb_symbol($urandom_range(31)) ^ (8'h01 << $urandom_range(7));
       u_cmd.send_raw(tb_symbol(first_values[round]), second);
-    end else if (round == 11) begin
+    end else if (round < 14) begin
+      u_cmd.send_raw(tb_symbol(16), tb_symbol($urandom_range(30)));
+    end else if (round == 14) begin
       u_cmd.send_noop();
       u_cmd.send_noop();
     end else begin
@@ -110,17 +114,233 @@ task automatic test_commands();
     end
     read_reg(5'h16);
   end
-  wait_crossing(start + 30 * 14 + latency + 20);
+  wait_crossing(start + 30 * rounds + latency + 20);
   read_counters();
   drain();
   check_epoch();
   check_link_clean();
 endtask
 
-task automatic run_cover_test(string name);
-  case (name)
-    "lanes_ratio": test_lanes_ratio();
-    "commands": test_commands();
-    default: $fatal(1, "FAIL [%s seed %0d]: unknown test %s", setup, seed, name);
-  endcase
+// Queues a clear or ECR frame for the frame that starts in crossing c0
+task automatic command_at(longint c0, bit clear);
+  wait_crossing(c0 - 1);
+  expect_model(u_cmd.next_frame_crossing() == c0 && u_cmd.queued_frames() == 0,
+               $sformatf("command frame for crossing %0d, next free frame at %0d with %0d queued", c0,
+                         u_cmd.next_frame_crossing(), u_cmd.queued_frames()));
+  if (clear) u_cmd.send_clear();
+  else u_cmd.send_ecr();
+  wait_crossing(c0 + 4);
+  expect_model(u_cmd.log[u_cmd.log.size()-1].crossing == c0 &&
+               u_cmd.log[u_cmd.log.size()-1].kind == (clear ? FR_CLEAR : FR_ECR),
+               $sformatf("command frame expected at crossing %0d", c0));
 endtask
+
+// Auto-triggered injections whose internal trigger falls on each of the four
+// crossings of an ECR frame, and then of a clear frame. The events of the
+// clear frame's crossings must come out header-only and incomplete, the
+// others whole, and the model decides the event numbers around the ECR.
+task automatic test_internal_frames();
+  region_config_t layout[];
+  injection_t fired[$];
+  int unsigned latency = 64;
+  int unsigned internal_events = 0;
+  int unsigned delay = $urandom_range(10, 30);
+  calib_reset();
+  lock_link();
+  program_latency(latency);
+  inject_requests.delete();
+  inj_conf_value = 16'h0010;
+  for (int x = 0; x < REGION_COLS; x++) begin
+    random_config(layout, 0, 12);
+    layout[$urandom_range(REGION_ROWS - 1)].inject_enable[$urandom_range(15)] = 1'b1;
+    chain_write(x, 1'b0, layout);
+  end
+  pixcfg_load();
+  set_ctrl(1'b1, 1'b0);
+
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int position = 0; position < 4; position++) begin
+      longint target;
+      longint c0;
+      set_inj_conf(delay, $urandom_range(8));
+      send_injection($urandom_range(9, 140));
+      settle(20);
+      injections(fired);
+      target = fired[fired.size()-1].fire_crossing + latency;
+      c0 = u_cmd.frame_crossing_of(target);
+      command_at(c0, kind == 1);
+      delay++;
+
+      // the next injection frame must wait for the end of a clear
+      tick(kind == 1 ? 400 : 40);
+    end
+  end
+  tick(200);
+  read_counters();
+  drain();
+  injections(fired);
+  check_inject_port(fired);
+  check_epoch();
+  check_link_clean();
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++) if (u_rx.events[n].internal) internal_events++;
+  if (internal_events != 8) fail($sformatf("expected 8 internal events, seen %0d", internal_events));
+endtask
+
+// One crossing with a record in every region, one with exactly 1,024 records
+// and one with 1,025, each triggered. A build of more than 1,024 regions cuts
+// the first and the last at 1,024 records with the truncated flag, and sends
+// the second whole.
+task automatic test_truncation();
+  int unsigned latency = 100;
+  int unsigned regions = REGION_COLS * REGION_ROWS;
+  int unsigned sizes[3];
+  int unsigned order[$];
+  int unsigned truncated = 0;
+  int unsigned full = 0;
+  longint t0;
+  if (regions <= MAX_RECORDS)
+    $fatal(1, "FAIL [%s seed %0d]: truncation needs more than %0d regions, the build has %0d", setup, seed,
+           MAX_RECORDS, regions);
+  sizes = '{regions, MAX_RECORDS, MAX_RECORDS + 1};
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  t0 = u_cmd.next_frame_crossing() + latency + 16;
+  wait_crossing(t0 - latency - 6);
+
+  // crossings t0 - latency, + 4 and + 8, each with its own random set of regions
+  for (int n = 0; n < 3; n++) begin
+    order.delete();
+    for (int unsigned region = 0; region < regions; region++) order.push_back(region);
+    order.shuffle();
+    for (int unsigned k = 0; k < sizes[n]; k++)
+      u_fe.drive_pulse(order[k] / REGION_ROWS, order[k] % REGION_ROWS, $urandom_range(15), t0 - latency + 4 * n,
+                       $urandom_range(8), random_length());
+  end
+  for (int n = 0; n < 3; n++) u_cmd.trigger_at(longint'(t0 + 4 * n), tag_for(t0 + 4 * n));
+  wait_crossing(t0 + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+
+  // the model decides every flag; this confirms that the run reached both sides of the limit
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++) begin
+    if (u_rx.events[n].truncated && u_rx.events[n].record_count == MAX_RECORDS) truncated++;
+    if (!u_rx.events[n].truncated && u_rx.events[n].record_count == MAX_RECORDS) full++;
+  end
+  if (truncated != 2 || full != 1)
+    $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected 2 truncated events and 1 whole event of %0d records, seen %0d and %0d",
+           setup, seed, cycle, MAX_RECORDS, truncated, full);
+endtask
+
+// A two-nibble slip while the link alternates sync and no-op frames. At the
+// old alignment every other frame starts with the sync frame's second symbol
+// and the frames between are good no-ops, so the decoder must lose lock on
+// eight misaligned syncs and never on a run of bad frames.
+task automatic test_misaligned_syncs();
+  int unsigned latency = 100;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  start = crossing + 8;
+  for (int round = 0; round < 6; round++) hit_and_trigger(start + 13 * round, latency);
+  wait_crossing(start + 13 * 6 + latency + 20);
+  u_cmd.wait_idle();
+  tick(500);
+
+  u_cmd.slip(2);
+  repeat (12) begin
+    u_cmd.send_sync(1);
+    u_cmd.send_noop();
+  end
+  lock_link();
+  tick(400);
+  read_reg(5'h08);
+  read_reg(5'h17);
+  start = crossing + 8;
+  for (int round = 0; round < 12; round++) hit_and_trigger(start + 13 * round, latency);
+  wait_crossing(start + 13 * 12 + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  expect_model(model.unlock_cycles.size() == 1 && model.lock_cycles.size() == 2,
+               $sformatf("model saw %0d lock losses and %0d locks, expected 1 and 2", model.unlock_cycles.size(),
+                         model.lock_cycles.size()));
+  check_link_clean();
+endtask
+
+// PRBS mode holds every event back, so matched records wait in their
+// buffers. The other regions of column 0 first get more records than the
+// column FIFO holds, then region 0 of column 0 gets one record in each of
+// BUFFER_DEPTH crossings, all triggered. Once all of them are matched one more
+// record arrives in that region, and it must be lost and flag its own event.
+localparam int unsigned COLUMN_FIFO_DEPTH = 16;
+
+task automatic test_matched_overflow();
+  int unsigned latency = 40;
+  int unsigned fill = COLUMN_FIFO_DEPTH / (REGION_ROWS - 1) + 2;
+  longint selected[$];
+  longint s0;
+  longint extra;
+  int unsigned words_before;
+  bit found = 0;
+  check_counter_rotation = 0;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  quiet();
+
+  write_reg(5'h02, 16'(N_LANES - 1) | 16'h0004);
+  u_cmd.wait_idle();
+  u_rx.set_prbs(1);
+  words_before = framer_words.size();
+  tick(200);
+
+  s0 = crossing + 12;
+  for (int n = 0; n < int'(fill); n++) begin
+    for (int row = 1; row < REGION_ROWS; row++)
+      u_fe.drive_pulse(0, row, $urandom_range(15), s0 + n, $urandom_range(8), random_length());
+    selected.push_back(s0 + n);
+  end
+  for (int n = 0; n < BUFFER_DEPTH; n++) begin
+    u_fe.drive_pulse(0, 0, $urandom_range(15), s0 + fill + n, $urandom_range(8), random_length());
+    selected.push_back(s0 + fill + n);
+  end
+  extra = s0 + fill + BUFFER_DEPTH - 1 + latency + 12;
+  u_fe.drive_pulse(0, 0, $urandom_range(15), extra, $urandom_range(8), random_length());
+  selected.push_back(extra);
+  foreach (selected[n]) trigger(selected[n] + latency);
+  wait_crossing(extra + latency + 40);
+  u_cmd.wait_idle();
+  tick(500);
+  if (u_rx.prbs_bits_checked == 0 || u_rx.prbs_errors != 0 || framer_words.size() != words_before)
+    fail($sformatf("PRBS mode expected clean with no event word, seen %0d errors in %0d bits and %0d words",
+                   u_rx.prbs_errors, u_rx.prbs_bits_checked, framer_words.size() - words_before));
+
+  write_reg(5'h02, 16'(N_LANES - 1));
+  u_cmd.wait_idle();
+  u_rx.set_prbs(0);
+  tick(3000);
+  drain();
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+
+  // the model requires the flag; this confirms that the run reached the full buffer
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++) begin
+    if (u_rx.events[n].count != 32'(extra)) continue;
+    found = 1;
+    if (!u_rx.events[n].overflow || u_rx.events[n].records.size() != 0)
+      fail($sformatf("event of crossing %0d expected with the overflow flag and no record, seen %s", extra,
+                     board_text.flags_text(u_rx.events[n])));
+  end
+  if (!found) fail($sformatf("no event for crossing %0d", extra));
+endtask
+
+`SGR_TEST(internal_frames)
+`SGR_TEST(truncation)
+`SGR_TEST(misaligned_syncs)
+`SGR_TEST(matched_overflow)
