@@ -156,13 +156,15 @@ def main():
         if not source.startswith("rtl/"):
             continue
         line = int(fields.get("l", "0"))
+        arm = fields.get("o", "")
         if kind == "line":
             key = (line, fields.get("n", ""), fields.get("S", ""))
             blocks[source][key] = blocks[source].get(key, 0) + count
-        elif kind == "branch":
-            if not excluded(rules, source, line):
-                key = (line, fields.get("n", ""), fields.get("o", ""))
-                branches[source][key] = branches[source].get(key, 0) + count
+        # Arms of if, case and the conditional operator are branches; Verilator
+        # files case items and elsif arms as line points
+        if (kind == "branch" or (kind == "line" and arm != "block")) and not excluded(rules, source, line):
+            key = (line, fields.get("n", ""), arm)
+            branches[source][key] = branches[source].get(key, 0) + count
 
     # A source line counts as hit only when every block that spans it was entered
     for source, points in blocks.items():
@@ -212,6 +214,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def shown(hit, total):
+    return f"{percent(hit, total):.1f}" if total else "none"
+
+
 def report(failures, table, totals, cover, rules, merged_runs=0, left_out=()):
     out = ["# Coverage", ""]
     if table is not None:
@@ -220,7 +226,7 @@ def report(failures, table, totals, cover, rules, merged_runs=0, left_out=()):
                 f"{LINE_TARGET:.0f}% of lines and {BRANCH_TARGET:.0f}% of branches of rtl/.", "",
                 "| File | Lines | Line % | Branches | Branch % |", "|---|---|---|---|---|"]
         for source, lh, la, bh, ba in table:
-            out.append(f"| {source} | {lh}/{la} | {percent(lh, la):.1f} | {bh}/{ba} | {percent(bh, ba):.1f} |")
+            out.append(f"| {source} | {lh}/{la} | {shown(lh, la)} | {bh}/{ba} | {shown(bh, ba)} |")
         out.append(f"| **total** | {line_hit}/{line_all} | {percent(line_hit, line_all):.1f} "
                    f"| {branch_hit}/{branch_all} | {percent(branch_hit, branch_all):.1f} |")
         out += ["", f"{len(rules)} exclusions are listed in dv/coverage/exclusions.", ""]
