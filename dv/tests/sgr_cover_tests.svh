@@ -298,18 +298,20 @@ task automatic test_matched_overflow();
   words_before = framer_words.size();
   tick(200);
 
+  // Each pulse is shorter than a crossing and lands on a pixel of its own, so
+  // that every crossing makes exactly one new record in its region.
   s0 = crossing + 12;
   for (int n = 0; n < int'(fill); n++) begin
     for (int row = 1; row < REGION_ROWS; row++)
-      u_fe.drive_pulse(0, row, $urandom_range(15), s0 + n, $urandom_range(8), random_length());
+      u_fe.drive_pulse(0, row, n % 16, s0 + n, $urandom_range(8), $urandom_range(1, 8));
     selected.push_back(s0 + n);
   end
   for (int n = 0; n < BUFFER_DEPTH; n++) begin
-    u_fe.drive_pulse(0, 0, $urandom_range(15), s0 + fill + n, $urandom_range(8), random_length());
+    u_fe.drive_pulse(0, 0, n, s0 + fill + n, $urandom_range(8), $urandom_range(1, 8));
     selected.push_back(s0 + fill + n);
   end
   extra = s0 + fill + BUFFER_DEPTH - 1 + latency + 12;
-  u_fe.drive_pulse(0, 0, $urandom_range(15), extra, $urandom_range(8), random_length());
+  u_fe.drive_pulse(0, 0, 15, extra, $urandom_range(8), $urandom_range(1, 8));
   selected.push_back(extra);
   foreach (selected[n]) trigger(selected[n] + latency);
   wait_crossing(extra + latency + 40);
@@ -340,7 +342,51 @@ task automatic test_matched_overflow();
   if (!found) fail($sformatf("no event for crossing %0d", extra));
 endtask
 
+// Self-triggers while the link loses lock and relocks at each of the other
+// three nibble alignments. Internal triggers must go on while the decoder is
+// unlocked, with none missing or repeated when the lock comes or goes. Every
+// region is in hit-OR group 0 after reset, so SELFTRIG bit 1 fires on any hit.
+task automatic test_relock_selftrig();
+  int unsigned latency = 64;
+  int unsigned internal_events = 0;
+  longint start;
+  longint slips[3];
+  int unsigned next_slip = 0;
+  calib_reset();
+  lock_link();
+  program_latency(latency);
+  write_reg(5'h05, 16'h0002);
+  set_ctrl(1'b0, 1'b1);
+  read_expect(5'h05, 16'h0002, " (SELFTRIG)");
+
+  start = crossing + 10;
+  slips = '{start + 100, start + 550, start + 1000};
+  for (longint c = start; c < start + 1500; c += $urandom_range(2, 6)) begin
+    wait_crossing(c - 3);
+    if (next_slip < 3 && c >= slips[next_slip]) begin
+      u_cmd.slip(1);
+      next_slip++;
+    end
+    u_fe.drive_pulse($urandom_range(REGION_COLS - 1), $urandom_range(REGION_ROWS - 1), $urandom_range(15), c,
+                     $urandom_range(8), $urandom_range(9, 80));
+  end
+  wait_crossing(start + 1500 + latency + 20);
+  lock_link();
+  tick(400);
+  read_counters();
+  drain();
+  check_epoch();
+  expect_model(model.unlock_cycles.size() == 3 && model.lock_cycles.size() == 4,
+               $sformatf("model saw %0d lock losses and %0d locks, expected 3 and 4", model.unlock_cycles.size(),
+                         model.lock_cycles.size()));
+  check_link_clean();
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++) if (u_rx.events[n].internal) internal_events++;
+  $display("relock_selftrig: %0d internal events", internal_events);
+  if (internal_events == 0) fail("no internal event");
+endtask
+
 `SGR_TEST(internal_frames)
 `SGR_TEST(truncation)
 `SGR_TEST(misaligned_syncs)
 `SGR_TEST(matched_overflow)
+`SGR_TEST(relock_selftrig)
