@@ -65,16 +65,27 @@ elab:
 # own target outside CI
 FULL_RUNS := _96x80$$
 
+# The regression runs once. make test builds every run with Verilator line
+# coverage of the RTL (testbench lines off, dv/coverage/testbench.vlt) and user
+# coverage of the cover points, and each run writes its own data file into
+# build/coverage/data for make coverage. The 48 x 40 runs (rate_48x40,
+# truncation_48x40, listed in dv/coverage/cover_only) carry the cover points
+# only, because their build already needs over 4 GB. The runs of
+# dv/coverage/uninstrumented (the 96 x 80 runs of test-full, the 48 x 40 topenv
+# load run and the tmrnet netlist runs) are built plain. With one job on the
+# shared 8-core machine at a load of 15 to 20, the instrumented regression
+# without the 48 x 40 runs took 70 minutes (5 top-level builds of 309 to 481 s,
+# 31 unit builds of 20 to 137 s, 102 runs). Line coverage of the testbench had
+# made an instrumented 4 x 4 top-level build 539 s against 237 s plain.
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) '^(?!.*$(FULL_RUNS))'
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
 
 test-full:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'
 
-# The regression again with every build instrumented, then the merge; fails on
-# missing data, a figure below target or a cover point not hit
+# Merges the data files of the last make test and checks them. It fails on a
+# missing or stale file, a figure below target or a cover point not hit.
 coverage:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
 	python3 scripts/coverage.py
 
 # SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md
