@@ -76,7 +76,13 @@ def run(sby, task, timeout, workdir=None):
         handle.write(output)
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = done[-1] if done else ("TIMEOUT" if "TIMEOUT" in output else "ERROR")
-    failed = sorted(set(re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)))
+    failed = re.findall(r"(?:failed assertion|unreached cover statement) \S+", output)
+    # The btor engine lists its unreached covers under one heading
+    block = re.search(r"unreached cover statements:\n((?:.*summary:\s+\S+ at .*\n)+)", output)
+    if block:
+        failed += ["unreached cover statement " + name
+                   for name in re.findall(r"summary:\s+(\S+) at ", block.group(1))]
+    failed = sorted(set(failed))
     return name, status, seconds, failed
 
 
@@ -160,12 +166,7 @@ def main():
     for job in jobs:
         _, _, title, mode, depth = job
         name, status, seconds, what = results[job]
-        # A reach task asserts that its target never happens, and passes when
-        # the bounded check refutes exactly that assertion
-        if name.endswith(".reach"):
-            reached = status == "FAIL" and what and all("a_reach" in item for item in what)
-            status = "REACHED" if reached else status
-        ok = status in ("PASS", "REACHED")
+        ok = status == "PASS"
         verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
         failed += verdict == "FAIL"
         note = known.get(name, "") if verdict == "KNOWN" else "; ".join(what[:3])
