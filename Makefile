@@ -73,10 +73,11 @@ FULL_RUNS := _96x80$$
 # only, because their build already needs over 4 GB. The runs of
 # dv/coverage/uninstrumented (the 96 x 80 runs of test-full, the 48 x 40 topenv
 # load run and the tmrnet netlist runs) are built plain. With one job on the
-# shared 8-core machine at a load of 15 to 20, the instrumented regression
-# without the 48 x 40 runs took 70 minutes (5 top-level builds of 309 to 481 s,
-# 31 unit builds of 20 to 137 s, 102 runs). Line coverage of the testbench had
-# made an instrumented 4 x 4 top-level build 539 s against 237 s plain.
+# shared 8-core machine at a load of 15 to 20, the instrumented regression less
+# the 48 x 40 and tmrnet runs took 70 minutes: 5 top-level builds of 309 to
+# 481 s, 31 unit builds of 20 to 137 s and 102 runs. Before the testbench's
+# line coverage was turned off, an instrumented 4 x 4 top-level build took
+# 539 s against 237 s plain (two jobs each).
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
 
