@@ -61,12 +61,12 @@ elab:
 	    check -assert" < /dev/null; \
 	done
 
-# The full-size runs take over half an hour on two cores, so they have their
-# own target outside CI
+# Every run, the rate point and the full-size runs included. test-full runs
+# the full-size ones alone.
 FULL_RUNS := _96x80$$
 
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) '^(?!.*$(FULL_RUNS))'
+	python3 scripts/run_tests.py --jobs $(JOBS)
 
 test-full:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'

@@ -188,7 +188,11 @@ def main():
 
     builds = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        keys = sorted({(j[0], j[1], j[2], j[3]) for j in jobs})
+        # the builds of the long runs go first as well
+        limit = {}
+        for j in jobs:
+            limit[(j[0], j[1], j[2], j[3])] = max(limit.get((j[0], j[1], j[2], j[3]), 0), j[6])
+        keys = sorted(limit, key=lambda key: (-limit[key], key))
         futures = {}
         for key in keys:
             ready, log = prepared[key[0]]
@@ -203,9 +207,11 @@ def main():
             print(f"build {key[0]} [{label}] {'ok' if ok else 'FAILED'} {seconds:.0f}s"
                   + ("" if ok else f" (see {os.path.relpath(log, ROOT)})"), flush=True)
 
+        # Runs with a long time limit of their own start first, so that two
+        # workers do not end on one long run after the short ones are done
         results = {}
         futures = {}
-        for job in jobs:
+        for job in sorted(jobs, key=lambda job: -job[6]):
             suite, top, filelist, overrides, name, plusargs, timeout = job
             ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
             if not ok:

@@ -45,6 +45,7 @@ module sgr_cmd_bfm
   bit lock_estimate = 1'b0;
   longint unsigned lock_cycle = 0;
   int unsigned frames_sent = 0;
+  int unsigned triggers_sent = 0;
 
   // Slip nibbles as sent, for the reference model
   longint slip_crossings[$];
@@ -312,6 +313,11 @@ module sgr_cmd_bfm
     current.decode_cycle = i_cycle + 1;
     log.push_back(current);
     frames_sent++;
+    if (current.kind == FR_TRIGGER && !current.corrupted) begin
+      for (int i = 0; i < 4; i++) begin
+        triggers_sent += int'(current.pattern[i]);
+      end
+    end
     in_frame = 1'b0;
     if (!current_auto) begin
       last_command_decode = current.decode_cycle;

@@ -31,17 +31,33 @@ module sgr_fe_bfm
   longint hit_crossing[int];
   bit masked[int];
 
+  // Edges of the coming cycle, counted at the falling clock edge and
+  // recorded as hits once that cycle's crossing and phase are known
+  int rising[$];
+  int falling[$];
+  longint unsigned prepared_cycle = 1;
+
   int unsigned inject_length = 18;
   longint unsigned last_edge_cycle = 0;
   longint unsigned now_cycle = 0;
   longint now_crossing = -1;
   int unsigned now_phase = 0;
 
+  // Pulses change only at the rising clock edge. A hierarchical build
+  // evaluates every column again whenever i_disc changes, so a change at any
+  // other time costs a full evaluation of the matrix. An injected pixel
+  // fires in the cycle of its o_inject pulse, and its pulse count holds it
+  // from the next cycle on.
   logic [PIXELS-1:0] drive;
+  logic [PIXELS-1:0] drive_next;
+  bit drive_changed = 1'b0;
 
   assign o_disc = drive | i_inject;
 
-  initial drive = '0;
+  initial begin
+    drive = '0;
+    drive_next = '0;
+  end
 
   function automatic int unsigned pixel_index(int unsigned col, int unsigned row, int unsigned pixel);
     return 16 * (col * REGION_ROWS + row) + pixel;
@@ -69,8 +85,9 @@ module sgr_fe_bfm
 
   task automatic pulse_at_cycle(int unsigned index, longint unsigned start, int unsigned length);
     if (length == 0) return;
-    if (start <= now_cycle) $fatal(1, "fe_bfm: pulse on pixel %0d at cycle %0d is not in the future (now %0d)",
-                                   index, start, now_cycle);
+    if (start <= now_cycle || start <= prepared_cycle)
+      $fatal(1, "fe_bfm: pulse on pixel %0d at cycle %0d is not in the future (now %0d, prepared up to %0d)", index,
+             start, now_cycle, prepared_cycle);
     changes[start].push_back(int'(index) + 1);
     changes[start+length].push_back(-(int'(index) + 1));
     if (start + length > last_edge_cycle) last_edge_cycle = start + length;
@@ -98,12 +115,29 @@ module sgr_fe_bfm
     return changes.size() == 0 && pulse_count.size() == 0;
   endfunction
 
-  // Pixel edges
-  function automatic void raise(int index);
+  // Pulse counts, so that overlapping pulses on one pixel are one pulse
+  function automatic bit count_up(int index);
     if (!pulse_count.exists(index)) pulse_count[index] = 0;
     pulse_count[index]++;
-    if (pulse_count[index] != 1) return;
-    drive[index] = 1'b1;
+    if (pulse_count[index] != 1) return 1'b0;
+    drive_next[index] = 1'b1;
+    drive_changed = 1'b1;
+    return 1'b1;
+  endfunction
+
+  function automatic bit count_down(int index);
+    if (!pulse_count.exists(index) || pulse_count[index] == 0)
+      $fatal(1, "fe_bfm: pulse count underflow on pixel %0d at cycle %0d", index, now_cycle);
+    pulse_count[index]--;
+    if (pulse_count[index] != 0) return 1'b0;
+    pulse_count.delete(index);
+    drive_next[index] = 1'b0;
+    drive_changed = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // A leading edge in the current cycle
+  function automatic void record_hit(int index);
     // crossing 0 is never recorded
     if (now_crossing < 1 || masked.exists(index)) return;
 
@@ -124,17 +158,36 @@ module sgr_fe_bfm
     end
   endfunction
 
-  function automatic void lower(int index);
-    if (!pulse_count.exists(index) || pulse_count[index] == 0)
-      $fatal(1, "fe_bfm: pulse count underflow on pixel %0d at cycle %0d", index, now_cycle);
-    pulse_count[index]--;
-    if (pulse_count[index] != 0) return;
-    pulse_count.delete(index);
-    drive[index] = 1'b0;
+  function automatic void end_hit(int index);
     if (open_hit.exists(index)) open_hit.delete(index);
   endfunction
 
-  // Per cycle, just after the edge that starts it
+  // Edges of the next cycle, rising first so that back-to-back pulses merge
+  always @(negedge i_clk) begin
+    longint unsigned next_cycle;
+    next_cycle = i_cycle + 1;
+    prepared_cycle = next_cycle;
+    if (changes.exists(next_cycle)) begin
+      foreach (changes[next_cycle][n]) begin
+        if (changes[next_cycle][n] > 0 && count_up(changes[next_cycle][n] - 1))
+          rising.push_back(changes[next_cycle][n] - 1);
+      end
+      foreach (changes[next_cycle][n]) begin
+        if (changes[next_cycle][n] < 0 && count_down(-changes[next_cycle][n] - 1))
+          falling.push_back(-changes[next_cycle][n] - 1);
+      end
+      changes.delete(next_cycle);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (drive_changed) begin
+      drive <= drive_next;
+      drive_changed = 1'b0;
+    end
+  end
+
+  // Hits and ToT, just after the edge that starts the cycle
   always @(posedge i_clk) begin
     #1;
     now_cycle = i_cycle;
@@ -150,7 +203,13 @@ module sgr_fe_bfm
           for (int unsigned p = 0; p < 16; p++) begin
             if (i_inject[16*word+p]) begin
               automatic int index = int'(16 * word + p);
-              raise(index);
+              automatic int ended[$] = falling.find_first_index(x) with (x == index);
+
+              // a pulse that ends in this cycle keeps the pixel high, so its hit goes on
+              if (count_up(index)) begin
+                if (ended.size() != 0) falling.delete(ended[0]);
+                else record_hit(index);
+              end
               changes[now_cycle+((inject_length == 0) ? 1 : inject_length)].push_back(-(index + 1));
             end
           end
@@ -158,12 +217,10 @@ module sgr_fe_bfm
       end
     end
 
-    // scheduled edges, rising first so that back-to-back pulses merge
-    if (changes.exists(now_cycle)) begin
-      foreach (changes[now_cycle][n]) if (changes[now_cycle][n] > 0) raise(changes[now_cycle][n] - 1);
-      foreach (changes[now_cycle][n]) if (changes[now_cycle][n] < 0) lower(-changes[now_cycle][n] - 1);
-      changes.delete(now_cycle);
-    end
+    foreach (rising[n]) record_hit(rising[n]);
+    foreach (falling[n]) end_hit(falling[n]);
+    rising.delete();
+    falling.delete();
 
     // ToT counts phase-0 cycles while high
     if (now_phase == 0 && now_crossing >= 0) begin

@@ -176,16 +176,45 @@ module tb_top
     $asserton;
   end
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > max_cycles)
-      $fatal(1, "FAIL [%s seed %0d] cycle %0d: watchdog, test did not finish", setup, seed, cycle);
-  end
-
 `include "sgr_tests.svh"
 `include "sgr_rate_tests.svh"
 `include "sgr_calib_tests.svh"
 `include "sgr_cover_tests.svh"
+
+  // Watchdogs and progress
+  longint unsigned progress_cycles = 0;
+  longint unsigned stall_cycles = 0;
+  longint unsigned waiting_since = 0;
+  int unsigned events_before = 0;
+
+  initial begin
+    void'($value$plusargs("progress=%d", progress_cycles));
+    void'($value$plusargs("stall_cycles=%d", stall_cycles));
+  end
+
+  function automatic string progress_text();
+    return $sformatf("cycle %0d crossing %0d: %0d of %0d events received, %0d hits driven", cycle, crossing,
+                     u_rx.events.size() - epoch_first_event, u_cmd.triggers_sent - epoch_first_trigger,
+                     u_fe.hits.size() - epoch_first_hit);
+  endfunction
+
+  // The stall watchdog fires when triggers are waiting for their events and
+  // none has arrived for stall_cycles. It is off unless given.
+  always @(posedge clk) begin
+    int unsigned received;
+    int unsigned expected;
+    received = u_rx.events.size() - epoch_first_event;
+    expected = u_cmd.triggers_sent - epoch_first_trigger;
+    if (cycle > max_cycles)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: watchdog, test did not finish (%s)", setup, seed, cycle,
+             progress_text());
+    if (received != events_before || expected <= received || rst_n !== 1'b1) waiting_since = cycle;
+    events_before = received;
+    if (stall_cycles != 0 && cycle - waiting_since > stall_cycles)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: no event for %0d cycles with triggers outstanding (%s)", setup, seed,
+             cycle, stall_cycles, progress_text());
+    if (progress_cycles != 0 && cycle % progress_cycles == 0) $display("progress: %s", progress_text());
+  end
 
   // Coverage tests
   `SGR_TEST(lanes_ratio)

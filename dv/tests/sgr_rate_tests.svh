@@ -299,8 +299,12 @@ task automatic test_column_burst();
     end
   join
   wait_crossing(last + latency + 20);
+
+  // the counters are read once the events are out, because replies that
+  // find the reply queue full behind the burst are dropped
+  drain(40000, 0, 0);
   read_counters();
-  drain();
+  drain(40000);
   check_epoch();
   check_link_clean();
 endtask

@@ -6,6 +6,7 @@ longint unsigned epoch_crossing0_cycle = 0;
 int unsigned epoch_first_event = 0;
 int unsigned epoch_first_service = 0;
 int unsigned epoch_first_frame = 0;
+int unsigned epoch_first_trigger = 0;
 int unsigned epoch_first_hit = 0;
 int unsigned epoch_first_slip = 0;
 int unsigned epoch_first_inject = 0;
@@ -39,6 +40,7 @@ task automatic chip_reset(int unsigned cycles = 8);
   epoch_first_event = u_rx.events.size();
   epoch_first_service = u_rx.services.size();
   epoch_first_frame = u_cmd.log.size();
+  epoch_first_trigger = u_cmd.triggers_sent;
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
   epoch_first_inject = inject_log.size();
@@ -152,27 +154,47 @@ task automatic load_model();
   foreach (upset_cycles[n]) model.add_upset(upset_cycles[n]);
 endtask
 
-// Wait until every expected event and reply has arrived, then a little longer
-task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1);
-  longint unsigned header_cycles[$];
+// Wait until every expected event and reply has arrived, then a little
+// longer. A model run replays the whole epoch, which takes seconds at full
+// size, so it runs again only when what has arrived could be complete, or
+// when new headers or hits arrived and 4,000 cycles have passed. The headers
+// decide latency writes, so they go into every run.
+task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1, int unsigned tail_cycles = 3000);
   longint unsigned start = cycle;
+  longint unsigned computed_at = 0;
+  int unsigned expected_events = 0;
+  int unsigned expected_replies = 0;
+  int unsigned events_used = 0;
+  int unsigned hits_used = 0;
+  bit computed = 0;
   u_cmd.wait_idle();
   while (!u_fe.idle()) tick(9);
   forever begin
+    int unsigned events = u_rx.events.size() - epoch_first_event;
     int unsigned replies = 0;
-    load_model();
-    model.compute(header_cycles);
+    bit complete;
     for (int n = epoch_first_service; n < u_rx.services.size(); n++) if (u_rx.services[n].is_reply) replies++;
-    if (u_rx.events.size() - epoch_first_event >= model.events.size() &&
-        (replies >= model.replies.size() || !wait_replies))
-      break;
+    complete = events >= expected_events && (replies >= expected_replies || !wait_replies);
+    if (!computed || complete ||
+        ((events != events_used || u_fe.hits.size() != hits_used) && cycle - computed_at >= 4000)) begin
+      longint unsigned header_cycles[$];
+      for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
+      load_model();
+      model.compute(header_cycles);
+      expected_events = model.events.size();
+      expected_replies = model.replies.size();
+      events_used = events;
+      hits_used = u_fe.hits.size();
+      computed_at = cycle;
+      computed = 1;
+      if (events >= expected_events && (replies >= expected_replies || !wait_replies)) break;
+    end
     if (cycle - start > timeout_cycles)
       $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d",
-             setup, seed, cycle, model.events.size(), model.replies.size(), u_rx.events.size() - epoch_first_event,
-             replies);
+             setup, seed, cycle, expected_events, expected_replies, events, replies);
     tick(500);
   end
-  tick(3000);
+  tick(tail_cycles);
   u_rx.flush_open_event();
 endtask
 
@@ -276,7 +298,9 @@ task automatic test_empty_latency();
       end
       tick(200);
     end
-    drain();
+
+    // every event is in by now, so a short tail is enough before the next reset
+    drain(200000, 1, 500);
     check_epoch();
   end
   check_link_clean();
