@@ -43,20 +43,31 @@ module sgr_fe_bfm
   longint now_crossing = -1;
   int unsigned now_phase = 0;
 
-  // Pulses change only at the rising clock edge. A hierarchical build
-  // evaluates every column again whenever i_disc changes, so a change at any
-  // other time costs a full evaluation of the matrix. An injected pixel
-  // fires in the cycle of its o_inject pulse, and its pulse count holds it
-  // from the next cycle on.
+  // Pulses change only at the rising clock edge, together with the
+  // design's registers. Every column of a hierarchical build is evaluated
+  // again whenever i_disc changes.
   logic [PIXELS-1:0] drive;
   logic [PIXELS-1:0] drive_next;
   bit drive_changed = 1'b0;
 
-  assign o_disc = drive | i_inject;
+  // An injected pixel fires in the cycle of its o_inject pulse, and its
+  // pulse count holds it from the next cycle on. The answer is taken on the
+  // edges of o_inject rather than by an assignment, because Verilator sees
+  // a combinational loop through the columns in an assignment and then
+  // evaluates every column twice more for each change of i_disc. A pulse
+  // must therefore return to zero before the next one, which is checked.
+  logic [PIXELS-1:0] inject_answer;
+  logic inject_any;
+
+  assign inject_any = |i_inject;
+  assign o_disc = drive | inject_answer;
+
+  always @(posedge inject_any or negedge inject_any) inject_answer = i_inject;
 
   initial begin
     drive = '0;
     drive_next = '0;
+    inject_answer = '0;
   end
 
   function automatic int unsigned pixel_index(int unsigned col, int unsigned row, int unsigned pixel);
@@ -197,6 +208,9 @@ module sgr_fe_bfm
     if (now_crossing < 0 && hit_crossing.size() != 0) hit_crossing.delete();
 
     // injection answers
+    if (i_rst_n === 1'b1 && inject_answer !== i_inject)
+      $fatal(1, "fe_bfm: o_inject changed at cycle %0d without returning to zero, which the model does not follow",
+             now_cycle);
     if (|i_inject) begin
       for (int unsigned word = 0; word < PIXELS / 16; word++) begin
         if (i_inject[16*word+:16] != 16'd0) begin

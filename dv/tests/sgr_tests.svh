@@ -466,6 +466,66 @@ task automatic test_clear();
 endtask
 
 // Chip reset in the middle of traffic, a command nibble and a hit in the first cycle after it
+// A clear while the builder is held on large events and one column has read
+// past two later slots. Before it, 58 data events move every slot pointer
+// into its second ring turn, so the six large events take slots 26 to 31 and
+// the two small ones, in the last column only, slots 0 and 1 of the third
+// turn. The large events leave on one lane far more slowly than the last
+// column reads its two slots, so the clear finds that column ahead of the
+// builder and across the wrap.
+task automatic test_clear_ahead();
+  int unsigned latency = 100;
+  int unsigned earlier = 58;
+  int unsigned ahead_column = REGION_COLS - 1;
+  longint start;
+  longint s0;
+  longint t0;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+
+  // one hit and one trigger per frame, so that no event is dropped
+  start = crossing + 8;
+  for (int n = 0; n < int'(earlier); n++) begin
+    longint c = start + 4 * n;
+    wait_crossing(c - 3);
+    u_fe.drive_pulse($urandom_range(REGION_COLS - 1), $urandom_range(REGION_ROWS - 1), $urandom_range(15), c,
+                     $urandom_range(8), random_length());
+    trigger(c + latency);
+  end
+  while (u_rx.events.size() - epoch_first_event < earlier) tick(100);
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++)
+    if (u_rx.events[n].dropped || u_rx.events[n].incomplete)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: event %0d before the clear is header-only, so the slots are not where the test needs them",
+             setup, seed, cycle, n - epoch_first_event);
+
+  // six large events outside the last column, then two in it alone
+  t0 = u_cmd.frame_crossing_of(crossing + 8 + latency) + 4;
+  s0 = t0 - latency;
+  for (int k = 0; k < 8; k++) begin
+    for (int unsigned col = 0; col < REGION_COLS; col++) begin
+      if ((k < 6) == (col == ahead_column)) continue;
+      for (int unsigned row = 0; row < REGION_ROWS; row++)
+        u_fe.drive_pulse(col, row, k, s0 + k, $urandom_range(8), random_length());
+    end
+  end
+  for (int k = 0; k < 8; k++) trigger(t0 + k);
+
+  // the clear is decoded about 150 to 190 cycles after the second trigger frame
+  wait_crossing(t0 + 8);
+  tick(150);
+  u_cmd.send_clear();
+
+  // traffic after the clear must come out exactly
+  start = crossing + 40;
+  random_traffic(start, start + 600, latency, 20, 70, 20);
+  wait_crossing(start + 600 + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 task automatic test_reset();
   int unsigned latency = 100;
   longint start;
@@ -922,6 +982,7 @@ endtask
 `SGR_TEST(registers)
 `SGR_TEST(bcr)
 `SGR_TEST(clear)
+`SGR_TEST(clear_ahead)
 `SGR_TEST(reset)
 `SGR_TEST(link_errors)
 `SGR_TEST(latency_change)
