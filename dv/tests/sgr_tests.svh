@@ -155,10 +155,10 @@ task automatic load_model();
 endtask
 
 // Wait until every expected event and reply has arrived, then a little
-// longer. A model run replays the whole epoch, which takes seconds at full
-// size, so it runs again only when what has arrived could be complete, or
-// when new headers or hits arrived and 4,000 cycles have passed. The headers
-// decide latency writes, so they go into every run.
+// longer. A model run replays the whole epoch, so it runs again only when
+// what has arrived could be complete, or when new headers or hits arrived
+// and 4,000 cycles have passed. The headers decide latency writes, so they
+// go into every run.
 task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1, int unsigned tail_cycles = 3000);
   longint unsigned start = cycle;
   longint unsigned computed_at = 0;
