@@ -6,6 +6,7 @@ longint unsigned epoch_crossing0_cycle = 0;
 int unsigned epoch_first_event = 0;
 int unsigned epoch_first_service = 0;
 int unsigned epoch_first_frame = 0;
+int unsigned epoch_first_trigger = 0;
 int unsigned epoch_first_hit = 0;
 int unsigned epoch_first_slip = 0;
 int unsigned epoch_first_inject = 0;
@@ -39,6 +40,7 @@ task automatic chip_reset(int unsigned cycles = 8);
   epoch_first_event = u_rx.events.size();
   epoch_first_service = u_rx.services.size();
   epoch_first_frame = u_cmd.log.size();
+  epoch_first_trigger = u_cmd.triggers_sent;
   epoch_first_hit = u_fe.hits.size();
   epoch_first_slip = u_cmd.slip_crossings.size();
   epoch_first_inject = inject_log.size();
@@ -152,27 +154,47 @@ task automatic load_model();
   foreach (upset_cycles[n]) model.add_upset(upset_cycles[n]);
 endtask
 
-// Wait until every expected event and reply has arrived, then a little longer
-task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1);
-  longint unsigned header_cycles[$];
+// Wait until every expected event and reply has arrived, then a little
+// longer. A model run replays the whole epoch, so it runs again only when
+// what has arrived could be complete, or when new headers or hits arrived
+// and 4,000 cycles have passed. The headers decide latency writes, so they
+// go into every run.
+task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1, int unsigned tail_cycles = 3000);
   longint unsigned start = cycle;
+  longint unsigned computed_at = 0;
+  int unsigned expected_events = 0;
+  int unsigned expected_replies = 0;
+  int unsigned events_used = 0;
+  int unsigned hits_used = 0;
+  bit computed = 0;
   u_cmd.wait_idle();
   while (!u_fe.idle()) tick(9);
   forever begin
+    int unsigned events = u_rx.events.size() - epoch_first_event;
     int unsigned replies = 0;
-    load_model();
-    model.compute(header_cycles);
+    bit complete;
     for (int n = epoch_first_service; n < u_rx.services.size(); n++) if (u_rx.services[n].is_reply) replies++;
-    if (u_rx.events.size() - epoch_first_event >= model.events.size() &&
-        (replies >= model.replies.size() || !wait_replies))
-      break;
+    complete = events >= expected_events && (replies >= expected_replies || !wait_replies);
+    if (!computed || complete ||
+        ((events != events_used || u_fe.hits.size() != hits_used) && cycle - computed_at >= 4000)) begin
+      longint unsigned header_cycles[$];
+      for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
+      load_model();
+      model.compute(header_cycles);
+      expected_events = model.events.size();
+      expected_replies = model.replies.size();
+      events_used = events;
+      hits_used = u_fe.hits.size();
+      computed_at = cycle;
+      computed = 1;
+      if (events >= expected_events && (replies >= expected_replies || !wait_replies)) break;
+    end
     if (cycle - start > timeout_cycles)
       $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d",
-             setup, seed, cycle, model.events.size(), model.replies.size(), u_rx.events.size() - epoch_first_event,
-             replies);
+             setup, seed, cycle, expected_events, expected_replies, events, replies);
     tick(500);
   end
-  tick(3000);
+  tick(tail_cycles);
   u_rx.flush_open_event();
 endtask
 
@@ -276,7 +298,9 @@ task automatic test_empty_latency();
       end
       tick(200);
     end
-    drain();
+
+    // every event is in by now, so a short tail is enough before the next reset
+    drain(200000, 1, 500);
     check_epoch();
   end
   check_link_clean();
@@ -442,6 +466,66 @@ task automatic test_clear();
 endtask
 
 // Chip reset in the middle of traffic, a command nibble and a hit in the first cycle after it
+// A clear while the builder is held on large events and one column has read
+// past two later slots. Before it, 58 data events move every slot pointer
+// into its second ring turn, so the six large events take slots 26 to 31 and
+// the two small ones, in the last column only, slots 0 and 1 of the third
+// turn. The large events leave on one lane far more slowly than the last
+// column reads its two slots, so the clear finds that column ahead of the
+// builder and across the wrap.
+task automatic test_clear_ahead();
+  int unsigned latency = 100;
+  int unsigned earlier = 58;
+  int unsigned ahead_column = REGION_COLS - 1;
+  longint start;
+  longint s0;
+  longint t0;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+
+  // one hit and one trigger per frame, so that no event is dropped
+  start = crossing + 8;
+  for (int n = 0; n < int'(earlier); n++) begin
+    longint c = start + 4 * n;
+    wait_crossing(c - 3);
+    u_fe.drive_pulse($urandom_range(REGION_COLS - 1), $urandom_range(REGION_ROWS - 1), $urandom_range(15), c,
+                     $urandom_range(8), random_length());
+    trigger(c + latency);
+  end
+  while (u_rx.events.size() - epoch_first_event < earlier) tick(100);
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++)
+    if (u_rx.events[n].dropped || u_rx.events[n].incomplete)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: event %0d before the clear is header-only, so the slots are not where the test needs them",
+             setup, seed, cycle, n - epoch_first_event);
+
+  // six large events outside the last column, then two in it alone
+  t0 = u_cmd.frame_crossing_of(crossing + 8 + latency) + 4;
+  s0 = t0 - latency;
+  for (int k = 0; k < 8; k++) begin
+    for (int unsigned col = 0; col < REGION_COLS; col++) begin
+      if ((k < 6) == (col == ahead_column)) continue;
+      for (int unsigned row = 0; row < REGION_ROWS; row++)
+        u_fe.drive_pulse(col, row, k, s0 + k, $urandom_range(8), random_length());
+    end
+  end
+  for (int k = 0; k < 8; k++) trigger(t0 + k);
+
+  // the clear is decoded about 150 to 190 cycles after the second trigger frame
+  wait_crossing(t0 + 8);
+  tick(150);
+  u_cmd.send_clear();
+
+  // traffic after the clear must come out exactly
+  start = crossing + 40;
+  random_traffic(start, start + 600, latency, 20, 70, 20);
+  wait_crossing(start + 600 + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 task automatic test_reset();
   int unsigned latency = 100;
   longint start;
@@ -898,6 +982,7 @@ endtask
 `SGR_TEST(registers)
 `SGR_TEST(bcr)
 `SGR_TEST(clear)
+`SGR_TEST(clear_ahead)
 `SGR_TEST(reset)
 `SGR_TEST(link_errors)
 `SGR_TEST(latency_change)
