@@ -6,9 +6,16 @@ export VERILOG_TOP_PARAMS = REGION_COLS 4 REGION_ROWS 8 BUFFER_DEPTH 12 MAX_LATE
 include $(dir $(DESIGN_CONFIG))../common.mk
 
 # Region abstract from the region run
+# The region is not in ADDITIONAL_LIBS because synthesis would then read its
+# timing model before the RTL, and the parameters that the columns pass to
+# each region instance have no place on a liberty cell. Synthesis instead
+# blackboxes the region from its RTL, and region_macro.tcl drops the
+# parameters and links the instances to the timing model.
 REGION_RESULTS = $(SGR_ROOT)/build/pnr/region/results/asap7/region/base
+export SGR_REGION_LIB = $(REGION_RESULTS)/sgr_region_WC.lib
+export SYNTH_BLACKBOXES = sgr_region
+export SYNTH_CANONICALIZE_TCL = $(SGR_ROOT)/syn/pnr/slice/region_macro.tcl
 export ADDITIONAL_LEFS = $(REGION_RESULTS)/sgr_region.lef
-export ADDITIONAL_LIBS = $(REGION_RESULTS)/sgr_region_WC.lib
 export ADDITIONAL_GDS = $(REGION_RESULTS)/6_final.gds
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_WC.lib
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_BC.lib
