@@ -76,10 +76,30 @@ def run_seconds(log_dir):
     return seconds
 
 
+def stage(name):
+    match = re.match(r"([0-9])_(?:([0-9])_)?", name)
+    return (int(match[1]), int(match[2] or 0))
+
+
+def check_fresh(log_dir, reports):
+    # A rerun that stops early leaves the reports of the run before it
+    stage_logs = list(log_dir.glob("[1-6]_*.log"))
+    if not stage_logs:
+        raise ReportError(f"no stage logs in {log_dir}")
+    for path, step in reports:
+        if not path.is_file():
+            continue
+        for log in stage_logs:
+            if stage(log.name) < step and log.stat().st_mtime > path.stat().st_mtime:
+                raise ReportError(f"stale report {path}, older than {log.name}")
+
+
 def check_run(build, run):
     base = Path(build) / run
     reports = base / "reports" / "asap7" / run / "base"
     logs = base / "logs" / "asap7" / run / "base"
+    check_fresh(logs, [(logs / "5_2_route.json", (5, 2)), (reports / "5_route_drc.rpt", (5, 2)),
+                       (logs / "6_report.json", (6, 0)), (reports / "6_signoff.rpt", (6, 0))])
 
     finish_path = logs / "6_report.json"
     finish = read_json(finish_path)
