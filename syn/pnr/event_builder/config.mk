@@ -1,5 +1,5 @@
 # Event builder at 16 columns (two merge groups). At the full 96 columns it
-# synthesizes to about 184,000 cells, past what the layout machines can route.
+# synthesizes to about 50,000 cells in make synth, more than we lay out whole.
 export DESIGN_NAME = sgr_event_builder
 export DESIGN_NICKNAME = event_builder
 export VERILOG_TOP_PARAMS = REGION_COLS 16
