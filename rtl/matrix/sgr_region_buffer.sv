@@ -373,6 +373,46 @@ module sgr_region_buffer
       32'(k) >= 32'(shadow_count_r) || matched_r[shadow_order_r[k]]);
   end
 
+  function automatic slot_t slot_distance(input index_t index);
+    return key_view[index][SLOT_W-1:0] - i_read_slot;
+  endfunction
+
+  logic slots_ordered;
+
+  always_comb begin
+    slots_ordered = 1'b1;
+    for (int k = 0; k + 1 < BUFFER_DEPTH; k++) begin
+      if (32'(k + 1) < 32'(shadow_count_r)
+          && slot_distance(shadow_order_r[k]) >= slot_distance(shadow_order_r[k+1])) begin
+        slots_ordered = 1'b0;
+      end
+    end
+  end
+
+  // Matched entries hold their slots in ring order from the read slot, so
+  // the read slot's entry is always the oldest match. This needs a read slot
+  // that moves on as soon as its records are read, as the column's does, and
+  // the region testbench may leave it on a finished slot, so it runs here only.
+  a_slots_in_match_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_ordered);
+
+  // Every matched entry is on the checker queue
+  for (genvar e = 0; e < BUFFER_DEPTH; e++) begin : g_listed_check
+    logic listed;
+
+    always_comb begin
+      listed = 1'b0;
+      for (int k = 0; k < BUFFER_DEPTH; k++) begin
+        if (32'(k) < 32'(shadow_count_r) && shadow_order_r[k] == index_t'(e)) begin
+          listed = 1'b1;
+        end
+      end
+    end
+
+    a_matched_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !matched_r[e] || listed);
+  end
+
   c_match :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_match);
   c_record :
