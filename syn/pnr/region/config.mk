@@ -9,3 +9,9 @@ export SGR_ASYNC_INPUTS = i_disc*
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
+
+# Block power grid
+# The slice routes and straps its power on M6 and above over the regions, so
+# the region keeps to M5 and brings its power pins out on M5.
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5

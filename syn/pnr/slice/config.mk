@@ -20,6 +20,9 @@ export ADDITIONAL_GDS = $(REGION_RESULTS)/6_final.gds
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_WC.lib
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_BC.lib
 
+# Power grid over the region macros, which bring their power out on M5
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+
 export SGR_ASYNC_INPUTS = i_disc*
 
 export CORE_UTILIZATION = 40
