@@ -103,6 +103,71 @@ def sta_netlist(out, name, blocks):
     (out / "sta_netlist.v").write_text(text)
 
 
+INSTANCE_PARAMETER = re.compile(r"^    \.(\w+)\((\d+)'b([01]+)\),?$")
+
+
+def gate_netlist(top, params, name, blocks, env, out_root, jobs):
+    """Write one netlist of TOP in which each kept child of syn/blocks is a module
+    of its own, synthesized once for the parameters that its instances get."""
+    start = time.monotonic()
+    found = {top: params}
+    done = []
+
+    def kept(module):
+        return blocks[module]["boxes"] if module in blocks else []
+
+    def submit(pool, module):
+        run_env = dict(env, SYN_NETLIST_NAME=name) if module == top else env
+        return pool.submit(synthesize, module, {"params": found[module], "boxes": kept(module)},
+                           run_env, out_root)
+
+    def strip_parameters(module):
+        """Drop the parameters of the kept instances and return the children found."""
+        children = []
+
+        def strip(match):
+            child = match.group(1)
+            if child not in kept(module):
+                raise FlowError(f"{module}: unexpected parameterized instance of {child}")
+            values = []
+            for line in match.group(2).splitlines():
+                value = INSTANCE_PARAMETER.match(line)
+                if not value:
+                    raise FlowError(f"{module}: cannot parse parameter '{line}'")
+                values.append(f"{value.group(1)}={int(value.group(3), 2)}")
+            values = ",".join(values) or "-"
+            if found.setdefault(child, values) != values:
+                raise FlowError(f"{child}: instances with different parameters")
+            return f"  {child} "
+
+        text = BOX_INSTANCE.sub(strip, (out_root / module / "netlist.v").read_text())
+        (out_root / module / "gate.v").write_text(text)
+        for child in re.findall(r"^  (\w+) \S+\s+\($", text, flags=re.MULTILINE):
+            if child in kept(module) and child not in children:
+                found.setdefault(child, "-")
+                children.append(child)
+        return children
+
+    # A child starts as soon as its parent's netlist gives its parameters
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = {submit(pool, top): top}
+        while running:
+            finished, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                module = running.pop(future)
+                print(f"synth {module}: {future.result():.0f} s", flush=True)
+                done.append(module)
+                for child in strip_parameters(module):
+                    if child not in done and child not in running.values():
+                        running[submit(pool, child)] = child
+
+    with open(out_root / "netlist.v", "w") as joined:
+        for module in done:
+            joined.write((out_root / module / "gate.v").read_text())
+    return time.monotonic() - start
+
+
 UNTIMED_LINE = re.compile(r"^Warning: There (?:are|is) (\d+) unconstrained endpoints?\.$")
 UNTIMED_PIN = re.compile(r"^  \S+$")
 
@@ -361,22 +426,21 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="time the netlists of an earlier run instead of synthesizing")
     parser.add_argument("--netlist", metavar="TOP",
-                        help="only write the flat netlist of TOP, for simulation")
+                        help="only write the netlist of TOP for simulation, its kept children "
+                             "as modules of their own")
     parser.add_argument("--params", default="-", help="parameters of the --netlist top")
     parser.add_argument("--name", help="module name of the --netlist netlist")
     args = parser.parse_args()
 
     if args.netlist:
         try:
-            env = flow_environment()
-            if args.name:
-                env["SYN_NETLIST_NAME"] = args.name
-            block = {"params": args.params, "boxes": []}
-            seconds = synthesize(args.netlist, block, env, Path(args.out))
+            seconds = gate_netlist(args.netlist, args.params, args.name or args.netlist,
+                                   read_blocks(Path("syn/blocks")), flow_environment(),
+                                   Path(args.out), args.jobs)
         except FlowError as error:
             print(f"synth.py: {error}", file=sys.stderr)
             return 1
-        print(f"synth {args.netlist}: {seconds:.0f} s")
+        print(f"netlist {args.netlist}: {seconds:.0f} s")
         return 0
 
     start = time.monotonic()
