@@ -26,6 +26,24 @@ eight cycles after it are phases 1 to 8. Everything driven in a cycle belongs
 to the crossing and phase of that cycle: a discriminator edge, a command
 nibble and an injection pulse alike.
 
+The strobe is expected every ninth cycle, and the block keeps counting
+crossings when it is not. A strobe in a cycle that does not follow phase 8
+starts a new crossing at once, and a phase-8 cycle with no strobe after it is
+followed by a new crossing all the same. Each of the two counts one strobe
+error in ``CNT_STROBE_ERRORS`` and adds one to the crossing count. A missing
+strobe therefore costs one error and moves no crossing, while one extra strobe
+between two regular ones costs two errors (the extra strobe and the regular
+one after it) and adds one crossing. The strobe that starts crossing 0 after
+reset (see Reset) is never an error.
+
+A missing strobe changes nothing else. The regions, however, take their
+crossings from a marker that is sent one crossing ahead, so after an extra
+strobe in cycle ``s`` they keep the old rhythm until the crossing that starts
+in cycle ``s + 9``. A hit in a port cycle from the start of the crossing that
+the extra strobe cuts short up to cycle ``s + 8`` may be recorded with a
+wrong crossing, phase or ToT, and so may the ToT of any pulse that is high in
+cycle ``s``. Hits from cycle ``s + 9`` on are exact again.
+
 The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
 crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
 one epoch bit. The *reported count* of crossing ``c`` is ``c - B mod 2^32``,
@@ -299,7 +317,15 @@ LATENCY
   flight: no trigger between the decoder and the trigger table, no queued or
   unfinished event, and no pending internal trigger. Otherwise the register
   keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
-  A rejected latency write is not a command error. After an accepted decrease
+  A rejected latency write is not a command error. For a write whose
+  continuation 3 is decoded in cycle ``d``, an internal trigger is pending
+  when its mark has reached the trigger map by cycle ``d + 2`` and its trigger
+  has not yet been issued. The mark of an auto-triggered injection due in port
+  cycle ``P`` arrives in cycle ``P - 8``, so an armed injection due in
+  ``d + 11`` or later does not block the write. The hit-OR mark of crossing
+  ``c`` arrives 25 cycles after ``c`` starts, or 26 when an injection mark
+  arrives in the same cycle. A mark that arrives after an accepted write is
+  triggered at ``s + L`` with the new latency. After an accepted decrease
   the stamps that the expiry skipped are expired at up to 8 a crossing, so
   they are all free within ``ceil((L_old - L_new) / 8) + 1`` crossings.
 
@@ -367,11 +393,11 @@ tag and the internal flag.
 Clear
 ~~~~~
 
-A clear empties every region buffer, column FIFO and the event builder. It
-starts within two cycles of the decode of its frame. If the frame is decoded
-in cycle ``d``, the clear ends just before the 16th crossing that starts in
-cycle ``d + 10`` or later, and that crossing is the first one after the
-clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
+A clear empties every region buffer, column FIFO and the event builder. If
+its frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``,
+when STATUS bit 2 is set and the event being sent ends. It ends just before
+the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
+is the first one after the clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
 ``d + 19`` and so on, the first crossing after the clear is the one that
 starts in cycle ``d + 145``. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
@@ -399,8 +425,16 @@ An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
 ``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
 high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
 set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
-frame decoded before the first has fired is ignored. A clear cancels a pending
-injection, and injection frames decoded during a clear are ignored.
+frame decoded before the first has fired is ignored.
+
+A clear frame decoded in cycle ``d`` cancels a pending injection whose port
+cycle (the cycle in which ``o_inject`` would be high) is ``d + 11`` or later.
+An injection in cycle ``d + 10`` or earlier still fires, because its pulse is
+already on its way through the matrix. For example, with the clear frame
+decoded in cycle 1000, an injection due in cycle 1010 fires and one due in
+cycle 1011 does not. The auto-trigger of an injection that fires is lost with
+the rest of the trigger map unless it was issued before the clear. Injection
+frames decoded during a clear are ignored.
 
 Every new record, including one lost to a full buffer, also raises one of four
 hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
@@ -427,6 +461,12 @@ at a load.
 * Global pulse bit 2 loads the chain into the active configuration, and bit 3
   captures the active configuration into the chain. With both bits set the two
   exchange their contents.
+
+For a global pulse frame decoded in cycle ``d``, the new active configuration
+applies to discriminator edges in port cycle ``d + 9`` and later, to the
+hit-OR line of every crossing that is followed by a crossing starting in cycle
+``d + 9`` or later, and to ``o_inject`` in cycle ``d + 12`` and later. Before
+that the old one applies.
 
 A PIXCFG_DATA access takes at most ``16 PIXCFG_READ_PERIOD`` (512) cycles, and
 STATUS bit 3 is set meanwhile. An access or a load or capture while it is set
@@ -542,8 +582,19 @@ oldest waiting reply, or else the next counter in the rotation 0x10, 0x11, ...
 sent. Every other frame carries the next event word if one is waiting, then a
 reply if one is waiting, and otherwise is idle.
 
-Register-read replies wait in an 8-entry FIFO. A read that finds it full is
-dropped and counted in ``CNT_REPLY_DROPS``.
+Register-read replies wait in an 8-entry FIFO. The reply to a read decoded
+in cycle ``d`` carries the value that the register or counter holds in cycle
+``d + 1`` and enters the FIFO in cycle ``d + 2``. If the FIFO holds 8 replies
+at that point, the reply is dropped and counted in ``CNT_REPLY_DROPS``, even
+when a reply leaves the FIFO in the same cycle. A PIXCFG_DATA read enters the
+FIFO only when its last shift is done, within the 512 cycles of the access.
+If the FIFO is full then, its reply is dropped, but the chain has been
+shifted all the same.
+
+A frame takes its reply or its counter value when the framer fills it, which
+is ``7 - l`` cycles before the lane byte that carries the frame's first bit
+appears on lane ``l``. A reply leaves the FIFO in that cycle, and a service
+frame carries the counter value of that cycle.
 
 Scrambler and gearbox
 ~~~~~~~~~~~~~~~~~~~~~
@@ -611,7 +662,7 @@ Invalid symbol or bad frame                          Frame discarded, counts tow
 Register write cut short, unknown or RO address      Command dropped                                     CNT_CMD_ERRORS
 Continuation without a write                         Frame ignored                                       CNT_CMD_ERRORS
 Read of an undefined address                         No reply                                            CNT_CMD_ERRORS
-Strobe not exactly one in nine                       Phase realigned to the strobe                       CNT_STROBE_ERRORS
+Strobe not exactly one in nine                       Crossing restarted at the strobe (see Clocking)     CNT_STROBE_ERRORS
 Latency write out of range or in flight              Rejected, register unchanged                        STATUS bit 1, CNT_LATENCY_REJECTS
 Trigger table full                                   Header-only event, dropped flag                     CNT_DROPPED
 Selected crossing older than V                       Header-only event, incomplete flag                  CNT_INCOMPLETE
@@ -639,7 +690,8 @@ Latency write and a trigger in flight                    Write rejected
 Clear and an event being sent                            Event ends at once, queued data events become dropped
 Clear and triggers during it                             Events flagged incomplete, including the internal
                                                          triggers of the clear frame's own crossings
-Clear and a pending injection                            Injection cancelled
+Clear and a pending injection                            Cancelled from port cycle ``d + 11`` of the clear
+                                                         frame's decode ``d``, fires up to ``d + 10``
 Two register reads and one free reply entry              First queued, second dropped and counted
 Register write and the same register's TMR correction    Write wins
 Global pulse counter clear and a counter increment       Clear wins in that cycle
