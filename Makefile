@@ -95,7 +95,7 @@ SYNTH_FLAGS ?=
 synth:
 	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS)
 
-# Runs outside CI: the flat 4 x 4, one-lane netlist from X in Icarus and the
+# Runs outside CI: the 4 x 4, one-lane netlist from X in Icarus and the
 # exact-hit test on it in Verilator
 gate:
 	dv/gate/run
