@@ -9,6 +9,9 @@ package sgr_model_pkg;
   localparam int unsigned MIN_LATENCY = 32;
   localparam int unsigned MAX_RECORDS = 1024;
   localparam int CLEAR_CROSSINGS = 16;
+  // A clear decoded in cycle d cancels a pending injection due in cycle
+  // d + CLEAR_INJECT_CUTOFF or later, and one due earlier still fires.
+  localparam longint unsigned CLEAR_INJECT_CUTOFF = 11;
   localparam int unsigned SYNC_FRAMES_TO_LOCK = 32;
   localparam int unsigned BAD_FRAMES_TO_UNLOCK = 8;
   localparam int unsigned N_COUNTERS = 13;
@@ -27,7 +30,11 @@ package sgr_model_pkg;
   localparam int unsigned CNT_CMD_ERRORS = 6;
   localparam int unsigned CNT_LOCK_LOSSES = 7;
   localparam int unsigned CNT_TMR_CORRECTIONS = 8;
+  localparam int unsigned CNT_STROBE_ERRORS = 9;
   localparam int unsigned CNT_LATENCY_REJECTS = 10;
+  localparam int unsigned CNT_REPLY_DROPS = 12;
+  localparam int unsigned REPLY_FIFO_DEPTH = 8;
+  localparam bit [4:0] PIXCFG_DATA_ADDR = 5'h07;
 
   // Margins where only the design's pipeline decides, in crossings. They are
   // signed because they meet crossing counts below zero.
@@ -38,6 +45,12 @@ package sgr_model_pkg;
   localparam int unsigned QUIET_CYCLES = 3000;
   localparam int unsigned FLIGHT_MARGIN = 300;
   localparam int unsigned COUNTER_MARGIN = 60;
+  localparam int unsigned REPLY_PUSH_MARGIN = 20;
+
+  // A pixel configuration load decoded in cycle d is in force for edges and
+  // injections from cycle d + LOAD_LAST on, and not before d + LOAD_FIRST.
+  localparam longint unsigned LOAD_FIRST = 0;
+  localparam longint unsigned LOAD_LAST = 40;
 
   // Records of a crossing are built once every ToT in it is final, and the
   // ring keeps them well past the longest latency.
@@ -55,8 +68,11 @@ package sgr_model_pkg;
     REC_FREE
   } rec_status_e;
 
+  // Pixels in optional may be missing, because a configuration load near
+  // their hit may or may not have masked them.
   typedef struct {
     tb_record_t rec;
+    bit [15:0] optional;
     rec_status_e status;
   } exp_record_t;
 
@@ -94,6 +110,8 @@ package sgr_model_pkg;
     int unsigned cmd_errors;
     int unsigned lock_losses;
     int unsigned latency_rejects;
+    bit after_clear;
+    longint unsigned clear_cycle;
   } exp_reply_t;
 
   typedef struct {
@@ -115,6 +133,19 @@ package sgr_model_pkg;
     longint unsigned cycle;
     int unsigned value;
   } latency_change_t;
+
+  // A strobe fault: a strobe in a cycle that does not follow phase 8
+  // (early), or a phase-8 cycle with no strobe after it
+  typedef struct {
+    longint unsigned cycle;
+    bit early;
+  } strobe_fault_t;
+
+  // Start of a run of regular crossings
+  typedef struct {
+    longint unsigned cycle;
+    longint crossing;
+  } timebase_anchor_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -140,6 +171,7 @@ package sgr_model_pkg;
   // A record in the ring, with its region and buffer outcome
   typedef struct {
     tb_record_t rec;
+    bit [15:0] optional;
     int unsigned region;
     int unsigned hits;
     rec_status_e status;
@@ -341,6 +373,11 @@ package sgr_model_pkg;
     longint unsigned headers[$];
     longint unsigned upsets[$];
 
+    // Strobe faults are logged once, as the testbench makes them, so a reload
+    // of the epoch keeps the ones from its crossing 0 on.
+    strobe_fault_t strobe_faults[$];
+    timebase_anchor_t anchors[$];
+
     // Expected results
     exp_event_t events[$];
     exp_reply_t replies[$];
@@ -412,7 +449,6 @@ package sgr_model_pkg;
     int record_of_region[];
     longint record_crossing[];
     int unsigned config_pos;
-    bit [15:0] active_mask[];
     bit [1:0] active_group[];
     longint lost_record_crossings[$];
     bit lost_record_sure[$];
@@ -429,7 +465,6 @@ package sgr_model_pkg;
       this.n_lanes = n_lanes;
       this.max_latency = max_latency;
       held = new[regions];
-      active_mask = new[regions];
       active_group = new[regions];
       record_of_region = new[regions];
       record_crossing = new[regions];
@@ -438,12 +473,15 @@ package sgr_model_pkg;
 
     // Start of a reset epoch: the first cycle of crossing 0
     function void reset(longint unsigned crossing0_cycle);
+      strobe_fault_t kept[$];
       this.crossing0_cycle = crossing0_cycle;
       hits.delete();
       frames.delete();
       slip_nibbles.delete();
       headers.delete();
       upsets.delete();
+      foreach (strobe_faults[n]) if (strobe_faults[n].cycle > crossing0_cycle) kept.push_back(strobe_faults[n]);
+      strobe_faults = kept;
       restart();
     endfunction
 
@@ -454,6 +492,7 @@ package sgr_model_pkg;
       injections.delete();
       self_triggers.delete();
       errors.delete();
+      build_timebase();
       lock_cycles.delete();
       unlock_cycles.delete();
       lost_cycles.delete();
@@ -526,10 +565,7 @@ package sgr_model_pkg;
       foreach (held[r]) held[r].delete();
       foreach (record_crossing[r]) record_crossing[r] = -1;
       config_pos = 0;
-      foreach (active_mask[r]) begin
-        active_mask[r] = 0;
-        active_group[r] = 0;
-      end
+      foreach (active_group[r]) active_group[r] = 0;
       lost_record_crossings.delete();
       lost_record_sure.delete();
       hits_triggered = 0;
@@ -537,12 +573,32 @@ package sgr_model_pkg;
 
     // ==== Stimulus ====
 
+    // Crossings are nine cycles long from crossing 0, and an early strobe
+    // starts a new crossing at once and a new rhythm with it.
+    function void build_timebase();
+      timebase_anchor_t anchor;
+      anchors.delete();
+      anchor.cycle = crossing0_cycle;
+      anchor.crossing = 0;
+      anchors.push_back(anchor);
+      foreach (strobe_faults[n]) begin
+        if (!strobe_faults[n].early) continue;
+        anchor.crossing = crossing_of(strobe_faults[n].cycle - 1) + 1;
+        anchor.cycle = strobe_faults[n].cycle;
+        anchors.push_back(anchor);
+      end
+    endfunction
+
     function longint unsigned cycle_of(longint crossing);
+      for (int n = anchors.size() - 1; n > 0; n--)
+        if (anchors[n].crossing <= crossing) return longint'(anchors[n].cycle) + (crossing - anchors[n].crossing) * PHASES;
       return longint'(crossing0_cycle) + crossing * PHASES;
     endfunction
 
     function longint crossing_of(longint unsigned cycle);
       longint delta = longint'(cycle) - longint'(crossing0_cycle);
+      for (int n = anchors.size() - 1; n > 0; n--)
+        if (anchors[n].cycle <= cycle) return anchors[n].crossing + longint'(cycle - anchors[n].cycle) / PHASES;
       if (delta < 0) return -1 - ((-delta - 1) / PHASES);
       return delta / PHASES;
     endfunction
@@ -577,6 +633,19 @@ package sgr_model_pkg;
     // A flip deposited into one copy of a TMR register
     function void add_upset(longint unsigned cycle);
       upsets.push_back(cycle);
+    endfunction
+
+    // Each fault counts one strobe error. An early strobe also moves every
+    // later crossing, so the timebase is rebuilt. The regions see the crossing
+    // of an early strobe start at its nominal time, so an edge within a
+    // crossing of it, or a pulse that ends there, is kept out of the tests.
+    function void add_strobe_fault(longint unsigned cycle, bit early);
+      strobe_fault_t fault;
+      if (cycle <= crossing0_cycle) return;
+      fault.cycle = cycle;
+      fault.early = early;
+      strobe_faults.push_back(fault);
+      build_timebase();
     endfunction
 
     // ==== Runs ====
@@ -720,7 +789,8 @@ package sgr_model_pkg;
           if (frame_crossing > limit) return;
           nibble.value = (i < 2) ? frames[frame_pos].first[7-4*i-:4] : frames[frame_pos].second[7-4*(i-2)-:4];
           nibble.crossing = frame_crossing;
-          nibble.cycle = frames[frame_pos].decode_cycle - 1 - PHASES * (3 - i);
+          nibble.cycle = cycle_of(frame_crossing) + (frames[frame_pos].decode_cycle - 1 -
+                                                     cycle_of(longint'(frames[frame_pos].crossing) + 3));
           next_frame_nibble();
         end
         step_nibble(nibble);
@@ -874,7 +944,7 @@ package sgr_model_pkg;
       v_hi = clear.v_hi;
 
       // pending injection and later internal triggers are cancelled
-      if (injection_pending && injection_fire_cycle > decode) begin
+      if (injection_pending && injection_fire_cycle >= decode + CLEAR_INJECT_CUTOFF) begin
         injection_pending = 0;
         void'(injections.pop_back());
       end
@@ -1055,22 +1125,14 @@ package sgr_model_pkg;
       if (v_lo > v_hi) v_hi = v_lo;
     endfunction
 
-    // A latency write is surely rejected when the last event's header leaves
-    // long after it or an internal trigger is pending, and surely taken when
-    // every earlier trigger and header is long past. Headers arrive in order,
-    // so the last event decides.
+    // A latency write is surely rejected while an internal trigger is pending
+    // or when the last event's header leaves long after it, and surely taken
+    // when every earlier trigger and header is long past. Headers arrive in
+    // order, so the last event decides.
     function bit in_flight(longint unsigned decode);
       int last = int'(events.size()) - 1;
       longint unsigned header;
-      bit [15:0] ctrl;
-      if (trigger_map.size() != 0) return 1;
-      if (injection_pending && injection_fire_cycle >= decode && injections[injections.size()-1].autotrig) begin
-        errors.push_back($sformatf("latency write at cycle %0d with an injection auto-trigger to come", decode));
-        return 1;
-      end
-      ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), decode);
-      if (ctrl[4])
-        errors.push_back($sformatf("latency write at cycle %0d with the self-trigger enabled", decode));
+      if (trigger_map.size() != 0 || selftrig_pending(decode)) return 1;
       if (last < 0) return 0;
       header = (last < headers.size()) ? headers[last] : NEVER;
       if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
@@ -1078,6 +1140,43 @@ package sgr_model_pkg;
         errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, last));
         return 1;
       end
+      return 0;
+    endfunction
+
+    // Self-trigger marks of the crossings whose records are not built yet.
+    // A mark is surely in the trigger map STORE_MARGIN crossings after its
+    // crossing ends, and a write between the crossing's start and then may
+    // meet it or not.
+    function bit selftrig_pending(longint unsigned decode);
+      longint c = built_crossing + 1;
+      bit [3:0] hit_or = 0;
+      for (int unsigned n = hit_pos; n <= hits.size(); n++) begin
+        bit next = n == hits.size() || longint'(hits[n].crossing) != c;
+        if (next && hit_or != 0) begin
+          bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
+          bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
+          if (ctrl[4] && table_bits[hit_or]) begin
+            if (cycle_of(c + 1 + STORE_MARGIN) <= decode) return 1;
+            errors.push_back($sformatf("latency write at cycle %0d near the self-trigger of crossing %0d", decode, c));
+            return 1;
+          end
+        end
+        if (n == hits.size() || cycle_of(longint'(hits[n].crossing)) > decode) break;
+        if (next) begin
+          c = longint'(hits[n].crossing);
+          hit_or = 0;
+        end
+        begin
+          int unsigned epoch = config_index_at(hits[n].cycle);
+          int unsigned region = hits[n].col * region_rows + hits[n].row;
+          if (!configs[epoch].regions[region].mask[hits[n].pixel]) hit_or[configs[epoch].regions[region].group] = 1'b1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function int unsigned config_index_at(longint unsigned cycle);
+      for (int n = configs.size() - 1; n > 0; n--) if (configs[n].cycle <= cycle) return n;
       return 0;
     endfunction
 
@@ -1186,6 +1285,7 @@ package sgr_model_pkg;
           continue;
         end
         item.rec = ring_records[slot][n].rec;
+        item.optional = ring_records[slot][n].optional;
         item.status = ring_records[slot][n].status;
         if (item.status == REC_OVERFLOW) ev.possible_lost++;
         ev.records.push_back(item);
@@ -1217,14 +1317,36 @@ package sgr_model_pkg;
 
     // ==== Region buffers ====
 
-    // Masks and hit-OR groups in force at the given cycle, which only moves forward
+    // Mask of one pixel at an edge: surely set, or undecided when loads near
+    // the edge disagree
+    function void mask_at(int unsigned region, int unsigned pixel, longint unsigned cycle, output bit masked,
+                          output bit undecided);
+      int unsigned newest = (cycle >= LOAD_FIRST) ? config_index_at(cycle - LOAD_FIRST) : 0;
+      int unsigned oldest = (cycle >= LOAD_LAST) ? config_index_at(cycle - LOAD_LAST) : 0;
+      bit any_set = 0;
+      bit any_clear = 0;
+      for (int unsigned n = oldest; n <= newest; n++) begin
+        if (configs[n].regions[region].mask[pixel]) any_set = 1;
+        else any_clear = 1;
+      end
+      masked = !any_clear;
+      undecided = any_set && any_clear;
+    endfunction
+
+    // Whether a load may take effect while crossing c or its hit-OR is handled
+    function bit load_near(longint c);
+      for (int n = configs.size() - 1; n > 0; n--) begin
+        if (configs[n].cycle + LOAD_FIRST < cycle_of(c + 1 + STORE_MARGIN) && configs[n].cycle + LOAD_LAST > cycle_of(c))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Hit-OR groups in force at the given cycle, which only moves forward
     function void config_at(longint unsigned cycle);
       while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle <= cycle) begin
         config_pos++;
-        foreach (active_mask[r]) begin
-          active_mask[r] = configs[config_pos].regions[r].mask;
-          active_group[r] = configs[config_pos].regions[r].group;
-        end
+        foreach (active_group[r]) active_group[r] = configs[config_pos].regions[r].group;
       end
     endfunction
 
@@ -1235,6 +1357,7 @@ package sgr_model_pkg;
         longint c = built_crossing + 1;
         int unsigned slot = c % RING;
         bit [3:0] hit_or = 0;
+        bit near_load = load_near(c);
         built_crossing = c;
         ring_crossing[slot] = c;
         ring_records[slot].delete();
@@ -1244,16 +1367,26 @@ package sgr_model_pkg;
           tb_hit_t hit = hits[hit_pos];
           int unsigned region = hit.col * region_rows + hit.row;
           int index;
+          bit masked;
+          bit undecided;
           hit_pos++;
           if (longint'(hit.crossing) < c) begin
             errors.push_back($sformatf("hit of crossing %0d reached the model after its records were built",
                                        hit.crossing));
             continue;
           end
-          config_at(hit.cycle);
-          if (active_mask[region][hit.pixel]) continue;
+          foreach (strobe_faults[n]) begin
+            if (strobe_faults[n].early && hit.cycle + PHASES >= strobe_faults[n].cycle &&
+                hit.cycle < strobe_faults[n].cycle + PHASES)
+              errors.push_back($sformatf("edge in cycle %0d within a crossing of the early strobe of cycle %0d",
+                                         hit.cycle, strobe_faults[n].cycle));
+          end
+          mask_at(region, hit.pixel, hit.cycle, masked, undecided);
+          if (masked) continue;
+          if (undecided) near_load = 1'b1;
           if (record_crossing[region] != c) begin
             ring_record_t entry;
+            entry.optional = 0;
             entry.rec.col = hit.col;
             entry.rec.row = hit.row;
             entry.rec.hitmap = 0;
@@ -1272,6 +1405,7 @@ package sgr_model_pkg;
           ring_records[slot][index].rec.hitmap[hit.pixel] = 1'b1;
           ring_records[slot][index].rec.phase[hit.pixel] = 4'(hit.phase);
           ring_records[slot][index].rec.tot[hit.pixel] = 4'(hit.tot);
+          ring_records[slot][index].optional[hit.pixel] = undecided;
           ring_records[slot][index].hits++;
         end
 
@@ -1285,6 +1419,8 @@ package sgr_model_pkg;
         if (hit_or != 0) begin
           bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
           bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
+          if (ctrl[4] && near_load)
+            errors.push_back($sformatf("hit-OR of crossing %0d near a pixel configuration load", c));
           if (ctrl[4] && table_bits[hit_or]) begin
             self_triggers.push_back(c);
             mark_internal(c, cycle_of(c + 1));
@@ -1333,6 +1469,14 @@ package sgr_model_pkg;
       end
       entry.status = (upper < buffer_depth) ? REC_MUST : REC_OVERFLOW;
       entry.lost = lower >= buffer_depth;
+
+      // a record that a load may have masked whole may be missing
+      if (entry.optional == entry.rec.hitmap) begin
+        if (upper >= buffer_depth)
+          errors.push_back($sformatf("record of crossing %0d near a load may be masked or lost", c));
+        entry.status = REC_FREE;
+        entry.lost = 0;
+      end
       if (entry.lost || entry.status == REC_OVERFLOW) begin
         lost_record_crossings.push_back(c);
         lost_record_sure.push_back(entry.lost);
@@ -1401,6 +1545,14 @@ package sgr_model_pkg;
 
     function void settle_replies();
       foreach (replies[n]) begin
+        replies[n].after_clear = 0;
+        replies[n].clear_cycle = 0;
+        foreach (counter_clears[c]) begin
+          if (counter_clears[c] < replies[n].decode_cycle) begin
+            replies[n].after_clear = 1;
+            replies[n].clear_cycle = counter_clears[c];
+          end
+        end
         if (replies[n].addr < 16) continue;
         counters_at(replies[n].decode_cycle, replies[n].cmd_errors, replies[n].lock_losses,
                     replies[n].latency_rejects);
@@ -1461,6 +1613,14 @@ package sgr_model_pkg;
           counter_lo[CNT_TMR_CORRECTIONS]++;
         counter_hi[CNT_TMR_CORRECTIONS]++;
       end
+      foreach (strobe_faults[n]) begin
+        longint unsigned at = strobe_faults[n].cycle;
+        if (at >= cycle) continue;
+        if (was_cleared && at + COUNTER_MARGIN < cleared) continue;
+        if (at + COUNTER_MARGIN < cycle && (!was_cleared || at > cleared + COUNTER_MARGIN))
+          counter_lo[CNT_STROBE_ERRORS]++;
+        counter_hi[CNT_STROBE_ERRORS]++;
+      end
       counter_lo[CNT_CMD_ERRORS] = cmd_errors;
       counter_hi[CNT_CMD_ERRORS] = cmd_errors;
       counter_lo[CNT_LOCK_LOSSES] = lock_losses;
@@ -1473,13 +1633,130 @@ package sgr_model_pkg;
       end
     endfunction
 
-    // Enabled injection pixels of a region at a cycle, as o_inject must show them
-    function bit [15:0] inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row);
-      int unsigned epoch = 0;
-      foreach (configs[n]) if (configs[n].cycle <= cycle) epoch = n;
-      return configs[epoch].regions[col*region_rows+row].inject_enable;
+    // Enabled injection pixels of a region at a cycle, as o_inject must show
+    // them: the pixels of sure are high, and those of maybe may be
+    function void inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row, output bit [15:0] sure,
+                                   output bit [15:0] maybe);
+      int unsigned newest = (cycle >= LOAD_FIRST) ? config_index_at(cycle - LOAD_FIRST) : 0;
+      int unsigned oldest = (cycle >= LOAD_LAST) ? config_index_at(cycle - LOAD_LAST) : 0;
+      sure = 16'hFFFF;
+      maybe = 16'h0000;
+      for (int unsigned n = oldest; n <= newest; n++) begin
+        sure &= configs[n].regions[col*region_rows+row].inject_enable;
+        maybe |= configs[n].regions[col*region_rows+row].inject_enable;
+      end
+      maybe &= ~sure;
     endfunction
 
   endclass
+
+  // ==== Reply FIFO ====
+
+  // A read finds the reply FIFO full when eight earlier replies are held. A
+  // reply is held from its read until it leaves for its service frame, which
+  // is before the frame arrives and, by the flight margin, not much before.
+  // So the arrival of the replies bounds what each read found. Reads are
+  // taken in order, each against the outcome seen for the earlier ones, and
+  // a read that may go either way takes the outcome that the stream shows.
+  // Read n gets match[n], the index of its reply in got, or -1 when it was
+  // dropped. The first disagreement goes to mismatch, and a case outside the
+  // model's bounds to model_error, and open counts the reads that could go
+  // either way.
+  function automatic void settle_reply_drops(inout exp_reply_t want[$], input tb_service_t got[$], output int match[$],
+                                             output string mismatch, output longint unsigned mismatch_cycle,
+                                             output string model_error, output int unsigned open);
+    longint unsigned arrival[$];
+    int pixcfg_got[$];
+    int next_got = 0;
+    int next_pixcfg = 0;
+    mismatch = "";
+    model_error = "";
+    mismatch_cycle = 0;
+    open = 0;
+    match.delete();
+    foreach (got[g]) if (got[g].is_reply && got[g].addr == PIXCFG_DATA_ADDR) pixcfg_got.push_back(g);
+
+    foreach (want[n]) begin
+      int unsigned lower = 0;
+      int unsigned upper = 0;
+      bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
+      for (int j = 0; j < n; j++) begin
+        if (match[j] < 0 || want[j].decode_cycle >= want[n].decode_cycle) continue;
+        if (arrival[j] < want[n].decode_cycle) continue;
+        upper++;
+        if (want[j].addr != PIXCFG_DATA_ADDR && want[j].decode_cycle + REPLY_PUSH_MARGIN <= want[n].decode_cycle &&
+            arrival[j] > want[n].decode_cycle + FLIGHT_MARGIN)
+          lower++;
+      end
+
+      // PIXCFG_DATA replies come in their own order, after their shifts
+      if (pixcfg) begin
+        if (upper >= REPLY_FIFO_DEPTH && model_error == "")
+          model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may be full",
+                                  want[n].decode_cycle);
+        if (next_pixcfg < pixcfg_got.size()) begin
+          match.push_back(pixcfg_got[next_pixcfg]);
+          arrival.push_back(got[pixcfg_got[next_pixcfg]].cycle);
+          next_pixcfg++;
+        end else begin
+          match.push_back(-1);
+          arrival.push_back(0);
+          if (mismatch == "") begin
+            mismatch = $sformatf("reply to the PIXCFG_DATA read decoded in cycle %0d expected, none received",
+                                 want[n].decode_cycle);
+            mismatch_cycle = want[n].decode_cycle;
+          end
+        end
+        continue;
+      end
+
+      while (next_got < got.size() && (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR)) next_got++;
+      if (lower < REPLY_FIFO_DEPTH && upper >= REPLY_FIFO_DEPTH) open++;
+      if (lower >= REPLY_FIFO_DEPTH) begin
+        match.push_back(-1);
+        arrival.push_back(0);
+      end else if (next_got < got.size() && got[next_got].addr == want[n].addr) begin
+        match.push_back(next_got);
+        arrival.push_back(got[next_got].cycle);
+        next_got++;
+      end else begin
+        match.push_back(-1);
+        arrival.push_back(0);
+        if (upper < REPLY_FIFO_DEPTH && mismatch == "") begin
+          mismatch = $sformatf("reply to the read of 0x%02h decoded in cycle %0d expected (at most %0d replies held), %s",
+                               want[n].addr, want[n].decode_cycle, upper,
+                               (next_got < got.size()) ? $sformatf("next reply from 0x%02h", got[next_got].addr) :
+                                                         "no more replies received");
+          mismatch_cycle = (next_got < got.size()) ? got[next_got].cycle : want[n].decode_cycle;
+        end
+      end
+    end
+    for (; next_got < got.size(); next_got++) begin
+      if (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR) continue;
+      if (mismatch == "") begin
+        mismatch = $sformatf("reply from 0x%02h in cycle %0d matches no read, or its read found the FIFO full",
+                             got[next_got].addr, got[next_got].cycle);
+        mismatch_cycle = got[next_got].cycle;
+      end
+    end
+    if (next_pixcfg < pixcfg_got.size() && mismatch == "") begin
+      mismatch = $sformatf("%0d PIXCFG_DATA replies received for %0d reads", pixcfg_got.size(), next_pixcfg);
+      mismatch_cycle = got[pixcfg_got[next_pixcfg]].cycle;
+    end
+
+    // CNT_REPLY_DROPS counts the dropped reads, within the counter margin of each read
+    foreach (want[n]) begin
+      if (want[n].addr != 5'(16 + CNT_REPLY_DROPS)) continue;
+      for (int j = 0; j < n; j++) begin
+        longint unsigned at = want[j].decode_cycle;
+        if (match[j] >= 0 || at >= want[n].decode_cycle) continue;
+        if (want[n].after_clear && at + COUNTER_MARGIN < want[n].clear_cycle) continue;
+        if (at + COUNTER_MARGIN < want[n].decode_cycle &&
+            (!want[n].after_clear || at > want[n].clear_cycle + COUNTER_MARGIN))
+          want[n].lo++;
+        want[n].hi++;
+      end
+    end
+  endfunction
 
 endpackage

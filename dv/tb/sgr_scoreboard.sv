@@ -3,7 +3,6 @@ package sgr_scoreboard_pkg;
   import sgr_tb_pkg::*;
   import sgr_model_pkg::*;
 
-  localparam int unsigned PIXCFG_DATA_ADDR = 7;
   localparam int unsigned FIRST_COUNTER_ADDR = 16;
   localparam int unsigned LAST_COUNTER_ADDR = 28;
 
@@ -13,6 +12,8 @@ package sgr_scoreboard_pkg;
     int unsigned events_checked;
     int unsigned records_checked;
     int unsigned replies_checked;
+    int unsigned replies_dropped;
+    int unsigned replies_open;
     int unsigned dropped_seen;
     int unsigned incomplete_seen;
     int unsigned overflow_seen;
@@ -59,10 +60,13 @@ package sgr_scoreboard_pkg;
       return text;
     endfunction
 
-    function bit same_record(tb_record_t a, tb_record_t b);
-      if (a.col != b.col || a.row != b.row || a.hitmap != b.hitmap) return 0;
+    // The received record b against the expected a, of which the pixels in
+    // optional may be missing
+    function bit same_record(tb_record_t a, tb_record_t b, bit [15:0] optional = '0);
+      if (a.col != b.col || a.row != b.row) return 0;
+      if ((b.hitmap & ~a.hitmap) != 0 || (a.hitmap & ~optional & ~b.hitmap) != 0) return 0;
       for (int p = 0; p < 16; p++) begin
-        if (a.hitmap[p] && (a.phase[p] != b.phase[p] || a.tot[p] != b.tot[p])) return 0;
+        if (b.hitmap[p] && (a.phase[p] != b.phase[p] || a.tot[p] != b.tot[p])) return 0;
       end
       return 1;
     endfunction
@@ -144,8 +148,9 @@ package sgr_scoreboard_pkg;
         if (seen[found])
           fail(at, $sformatf("%s record read twice %s", what, record_text(got.records[r])));
         seen[found] = 1;
-        if (!same_record(exp.records[found].rec, got.records[r]))
-          fail(at, $sformatf("%s record expected %s, seen %s", what, record_text(exp.records[found].rec),
+        if (!same_record(exp.records[found].rec, got.records[r], exp.records[found].optional))
+          fail(at, $sformatf("%s record expected %s (optional pixels %04h), seen %s", what,
+                             record_text(exp.records[found].rec), exp.records[found].optional,
                              record_text(got.records[r])));
         hits_read += $countones(got.records[r].hitmap);
         records_checked++;
@@ -198,26 +203,30 @@ package sgr_scoreboard_pkg;
       foreach (got[k]) if (k < exp.size()) check_event(k, exp[k], got[k], prefix_only && k == got.size() - 1);
     endfunction
 
-    // Replies in read order, except that PIXCFG_DATA replies may be overtaken
+    // Replies in read order, except that PIXCFG_DATA replies may be overtaken,
+    // less the reads that found the reply FIFO full
     function void check_replies(exp_reply_t exp[$], tb_service_t got[$]);
-      for (int pass = 0; pass < 2; pass++) begin
-        exp_reply_t want[$];
-        tb_service_t seen[$];
-        foreach (exp[n]) if ((exp[n].addr == PIXCFG_DATA_ADDR) == (pass == 1)) want.push_back(exp[n]);
-        foreach (got[n]) if (got[n].is_reply && (got[n].addr == PIXCFG_DATA_ADDR) == (pass == 1)) seen.push_back(got[n]);
-        if (seen.size() != want.size())
-          fail(seen.size() > 0 ? seen[seen.size()-1].cycle : 0,
-               $sformatf("expected %0d register replies%s, received %0d", want.size(),
-                         pass ? " from PIXCFG_DATA" : "", seen.size()));
-        foreach (seen[n]) begin
-          if (n >= want.size()) break;
-          if (seen[n].addr != want[n].addr ||
-              (!want[n].dont_care && (seen[n].value < want[n].lo || seen[n].value > want[n].hi)))
-            fail(seen[n].cycle, $sformatf("reply %0d (read decoded %0d) expected addr %02h value %04h..%04h, seen addr %02h value %04h",
-                                          n, want[n].decode_cycle, want[n].addr, want[n].lo, want[n].hi,
-                                          seen[n].addr, seen[n].value));
-          replies_checked++;
+      int match[$];
+      string mismatch;
+      longint unsigned mismatch_cycle;
+      string model_error;
+      int unsigned open;
+      settle_reply_drops(exp, got, match, mismatch, mismatch_cycle, model_error, open);
+      replies_open += open;
+      if (model_error != "") fail(0, $sformatf("model: %s", model_error));
+      if (mismatch != "") fail(mismatch_cycle, mismatch);
+      foreach (exp[n]) begin
+        tb_service_t seen;
+        if (match[n] < 0) begin
+          replies_dropped++;
+          continue;
         end
+        seen = got[match[n]];
+        if (!exp[n].dont_care && (seen.value < exp[n].lo || seen.value > exp[n].hi))
+          fail(seen.cycle, $sformatf("reply %0d (read decoded %0d) expected addr %02h value %04h..%04h, seen addr %02h value %04h",
+                                     n, exp[n].decode_cycle, exp[n].addr, exp[n].lo, exp[n].hi, seen.addr,
+                                     seen.value));
+        replies_checked++;
       end
     endfunction
 
@@ -287,9 +296,9 @@ package sgr_scoreboard_pkg;
     endfunction
 
     function void summary();
-      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked; %0d dropped, %0d incomplete, %0d overflow, %0d cut",
-               setup, seed, events_checked, records_checked, replies_checked, dropped_seen, incomplete_seen,
-               overflow_seen, cut_seen);
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped (%0d either way); %0d dropped, %0d incomplete, %0d overflow, %0d cut",
+               setup, seed, events_checked, records_checked, replies_checked, replies_dropped, replies_open, dropped_seen,
+               incomplete_seen, overflow_seen, cut_seen);
     endfunction
 
   endclass

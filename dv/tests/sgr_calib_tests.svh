@@ -27,6 +27,32 @@ task automatic calib_reset();
   ctrl_value = 16'(N_LANES - 1);
 endtask
 
+// Every expected event received, then a little longer. The model gets the
+// headers received so far, because they decide latency writes, and replies
+// are not awaited because a read may be dropped.
+task automatic calib_drain(int unsigned timeout_cycles = 200000);
+  longint unsigned start = cycle;
+  u_cmd.wait_idle();
+  while (!u_fe.idle()) tick(9);
+  forever begin
+    longint unsigned header_cycles[$];
+    for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
+    load_model();
+    model.compute(header_cycles);
+    if (u_rx.events.size() - epoch_first_event >= model.events.size()) break;
+
+    // the event comparison that follows names the missing event
+    if (cycle - start > timeout_cycles) begin
+      $display("cycle %0d: expected %0d events, received %0d", cycle, model.events.size(),
+               u_rx.events.size() - epoch_first_event);
+      break;
+    end
+    tick(500);
+  end
+  tick(3000);
+  u_rx.flush_open_event();
+endtask
+
 // Waits for the queued command frames only, so that trigger requests of running traffic do not hold it up
 task automatic settle(int unsigned cycles = 100);
   while (u_cmd.pending.size() != 0 ||
@@ -754,13 +780,6 @@ task automatic test_monitoring();
   ratio_window_t ratios[$];
   ratio_window_t window;
   int unsigned settings[4] = '{5, 3, 0, 17};
-  bit [4:0] addresses[$];
-  bit [15:0] values[32];
-  int unsigned issued;
-  int unsigned kept = 0;
-  int unsigned cursor = 0;
-  bit [15:0] drops;
-  int unsigned reply_start;
   longint s0;
 
   calib_reset();
@@ -795,18 +814,9 @@ task automatic test_monitoring();
   check_service_slots(ratios, 20);
 
   // reads back to back while events fill the link
-  values[0] = 16'h5347;
-  values[1] = 16'(active_latency);
-  values[2] = ctrl_value;
-  values[3] = 16'd64;
-  values[4] = 16'h0010;
-  values[5] = 16'($urandom);
-  values[6] = 16'h0003;
-  write_reg(5'h05, values[5]);
-  write_reg(5'h06, values[6]);
+  write_reg(5'h05, 16'($urandom));
+  write_reg(5'h06, 16'h0003);
   settle();
-  reply_cursor = u_rx.services.size();
-  reply_start = reply_cursor;
   s0 = crossing + 20;
   for (int k = 0; k < 8; k++) begin
     wait_crossing(s0 + 8 * k - 3);
@@ -818,35 +828,299 @@ task automatic test_monitoring();
     trigger(s0 + 8 * k + active_latency);
   end
   wait_crossing(s0 + 60 + active_latency);
-  for (int n = 0; n < 24; n++) addresses.push_back(5'(n % 7));
-  foreach (addresses[n]) u_cmd.send_read(addresses[n]);
-  issued = addresses.size();
+  for (int n = 0; n < 24; n++) u_cmd.send_read(5'(n % 7));
 
-  // The model expects no dropped reply, so this part checks the replies itself.
-  drain(200000, 0);
-  check_epoch(0, NEVER, 0);
+  // once the link is quiet again, the count of dropped reads
+  u_cmd.wait_idle();
+  tick(6000);
+  read_reg(5'h1C);
+  read_reg(5'h08);
+  calib_drain();
+  check_epoch();
+  $display("24 reads under event traffic, %0d replies dropped", board.replies_dropped);
+  if (board.replies_dropped == 0) fail("expected dropped reads under event traffic, the reply FIFO never filled");
+endtask
 
-  // kept replies come in read order with the right values
-  for (int n = reply_start; n < u_rx.services.size(); n++) begin
-    tb_service_t service = u_rx.services[n];
-    if (!service.is_reply) continue;
-    while (cursor < issued && addresses[cursor] != service.addr) cursor++;
-    if (cursor == issued)
-      fail($sformatf("reply %0d from 0x%02h (cycle %0d) is out of read order", kept, service.addr, service.cycle));
-    if (service.value != values[service.addr])
-      fail($sformatf("reply from 0x%02h expected 0x%04h, seen 0x%04h", service.addr, values[service.addr],
-                     service.value));
-    cursor++;
-    kept++;
+// ==== Strobe faults ====
+
+// The next regular strobe is left out, so a phase-8 cycle has no strobe after it
+task automatic skip_strobe();
+  longint unsigned at = cycle + u_pll.cycles_to_next_strobe();
+  u_pll.skip_strobe();
+  model.add_strobe_fault(at, 1'b0);
+  $display("cycle %0d: no strobe after phase 8 of crossing %0d", at, crossing);
+endtask
+
+// A strobe at the given phase (2 to 8) of the current crossing, and the regular rhythm from there
+task automatic early_strobe(int unsigned at_phase);
+  int unsigned ahead = at_phase - 1;
+  while (phase != 1) tick();
+  u_pll.set_strobe_offset(int'((cycle + ahead) % 9));
+  model.add_strobe_fault(cycle + ahead, 1'b1);
+  $display("cycle %0d: strobe at phase %0d of crossing %0d", cycle + ahead, at_phase, crossing);
+endtask
+
+task automatic test_strobe_errors();
+  longint start;
+  calib_reset();
+  lock_link();
+  program_latency(100);
+
+  // Missing strobes fall in the middle of traffic. Edges near an early strobe
+  // take the nominal timing at the regions, so the front end is quiet then,
+  // while the events of the traffic before are still being read out.
+  for (int n = 0; n < 6; n++) begin
+    start = crossing + 10;
+    if (n % 2 == 0) begin
+      fork
+        calib_traffic(start, start + 200, 20, 60);
+        begin
+          wait_crossing(start + 100 + $urandom_range(40));
+          skip_strobe();
+        end
+      join
+    end else begin
+      calib_traffic(start, start + 200, 20, 60);
+      while (!u_fe.idle()) tick();
+      early_strobe($urandom_range(2, 8));
+    end
+    tick(100);
+    read_reg(5'h19);
   end
-  reply_cursor = u_rx.services.size();
-  read_wait(5'h1C, drops);
-  $display("%0d reads, %0d replies kept, %0d dropped", issued, kept, drops);
-  if (kept < 8) fail($sformatf("expected at least the 8 replies the FIFO holds, seen %0d", kept));
-  if (drops == 0) fail("expected dropped reads under event traffic, CNT_REPLY_DROPS is 0");
-  if (kept + drops != issued)
-    fail($sformatf("CNT_REPLY_DROPS expected %0d (%0d reads, %0d replies), seen %0d", issued - kept, issued, kept,
-                   drops));
+  wait_crossing(crossing + active_latency + 20);
+
+  // a missing and an early strobe in one crossing, then the counter clear
+  skip_strobe();
+  tick(20);
+  early_strobe(5);
+  tick(100);
+  read_reg(5'h19);
+  u_cmd.send_gpulse(5'b00001);
+  settle(200);
+  read_reg(5'h19);
+  read_counters();
+  calib_drain();
+  check_epoch();
+  expect_no_errors();
+endtask
+
+// ==== Latency writes and internal triggers ====
+
+// Crossing in which a register write sent now is decoded, when the command queue is empty
+function automatic longint write_decode_crossing();
+  return u_cmd.next_frame_crossing() + 19;
+endfunction
+
+task automatic test_latency_internal();
+  region_config_t layout[];
+  longint decode;
+  longint c;
+
+  calib_reset();
+  lock_link();
+  program_latency(100);
+
+  // one hit-OR group per column and one injection pixel per region
+  for (int x = 0; x < REGION_COLS; x++) begin
+    random_config(layout, 0, 0);
+    foreach (layout[y]) begin
+      layout[y].group = 2'(x % 4);
+      layout[y].inject_enable[$urandom_range(15)] = 1'b1;
+    end
+    chain_write(x, 1'b0, layout);
+  end
+  pixcfg_load();
+  write_reg(5'h05, 16'h0002);
+  set_ctrl(1'b0, 1'b1);
+
+  // a self-triggered crossing whose mark waits in the trigger map
+  c = crossing + 10;
+  wait_crossing(c - 3);
+  u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), c, $urandom_range(8), 20);
+  wait_crossing(c + 12);
+  write_reg(5'h01, 16'd200);
+  settle();
+  read_reg(5'h01);
+  read_reg(5'h08);
+  wait_crossing(c + active_latency + 10);
+  quiet();
+
+  // a self-triggered crossing shortly before the write is decoded
+  decode = write_decode_crossing();
+  write_reg(5'h01, 16'd200);
+  wait_crossing(decode - 11);
+  u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), decode - 8, $urandom_range(8), 20);
+  settle();
+  read_reg(5'h01);
+  wait_crossing(decode + active_latency + 10);
+  quiet();
+
+  // taken with nothing pending, and hits just after it trigger at the new latency
+  decode = write_decode_crossing();
+  write_reg(5'h01, 16'd200);
+  for (int n = 0; n < 6; n++) begin
+    c = decode + 2 + 7 * n;
+    wait_crossing(c - 3);
+    u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), c, $urandom_range(8), 20);
+    if (n == 3) trigger(c + 200);
+  end
+  settle();
+  read_reg(5'h01);
+  active_latency = 200;
+  wait_crossing(decode + 60 + active_latency);
+  quiet();
+
+  // an armed injection with the auto-trigger
+  set_ctrl(1'b1, 1'b0);
+  set_inj_conf(150, 4);
+  send_injection(30);
+  settle(20);
+  write_reg(5'h01, 16'd120);
+  settle();
+  read_reg(5'h01);
+  wait_fired();
+  wait_crossing(crossing + active_latency + 10);
+  quiet();
+
+  // an armed injection without it is no internal trigger
+  set_ctrl(1'b0, 1'b0);
+  set_inj_conf(150, 6);
+  send_injection(30);
+  settle(20);
+  write_reg(5'h01, 16'd120);
+  settle();
+  read_reg(5'h01);
+  wait_fired();
+  quiet();
+
+  read_counters();
+  calib_drain();
+  check_epoch();
+  $display("%0d latency writes taken, %0d rejected", model.latencies.size(), model.latency_rejects);
+  if (model.latency_rejects == 0 || model.latencies.size() < 2)
+    fail("expected latency writes both taken and rejected");
+endtask
+
+// ==== Masks and injection enables near a load ====
+
+// o_inject against the model, whose enables near a load may go either way
+task automatic check_inject_model();
+  int unsigned seen = inject_log.size() - epoch_first_inject;
+  foreach (model.injections[n]) begin
+    sgr_model_pkg::injection_t shot = model.injections[n];
+    inject_seen_t got;
+    if (n >= int'(seen))
+      fail($sformatf("injection %0d expected on o_inject in crossing %0d phase %0d (cycle %0d), not seen", n,
+                     shot.crossing, shot.phase, shot.cycle));
+    got = inject_log[epoch_first_inject+n];
+    if (got.cycle != shot.cycle)
+      fail($sformatf("injection %0d expected in cycle %0d (crossing %0d phase %0d), seen in cycle %0d", n,
+                     shot.cycle, shot.crossing, shot.phase, got.cycle));
+    for (int x = 0; x < REGION_COLS; x++) begin
+      for (int y = 0; y < REGION_ROWS; y++) begin
+        bit [15:0] sure;
+        bit [15:0] maybe;
+        bit [15:0] pixels = got.pixels[16*(x*REGION_ROWS+y)+:16];
+        model.inject_enable_at(shot.cycle, x, y, sure, maybe);
+        if ((pixels & sure) != sure || (pixels & ~(sure | maybe)) != 0)
+          fail($sformatf("injection %0d in cycle %0d: region %0d/%0d expected pixels %04h (and maybe %04h), seen %04h",
+                         n, shot.cycle, x, y, sure, maybe, pixels));
+      end
+    end
+  end
+  if (seen != model.injections.size())
+    fail($sformatf("expected %0d cycles with o_inject high, seen %0d", model.injections.size(), seen));
+endtask
+
+task automatic test_load_masks();
+  region_config_t layout[];
+  int unsigned optional_pixels = 0;
+
+  calib_reset();
+  lock_link();
+  program_latency(100);
+  set_ctrl(1'b1, 1'b0);
+
+  // The front end reports every edge, and the model applies the masks.
+  u_fe.clear_masks();
+  for (int round = 0; round < 4; round++) begin
+    longint first;
+    random_config(layout, 50, 30);
+    chain_write(0, 1'b1, layout);
+
+    // hits in every region across the load, triggers on each crossing and an injection near it
+    set_inj_conf($urandom_range(4, 9), $urandom_range(8));
+    first = u_cmd.next_frame_crossing();
+    send_injection($urandom_range(9, 30));
+    u_cmd.send_gpulse(5'b00100);
+    for (longint c = first + 4; c < first + 14; c++) begin
+      wait_crossing(c - 3);
+      for (int x = 0; x < REGION_COLS; x++)
+        for (int y = 0; y < REGION_ROWS; y++)
+          repeat (3) u_fe.drive_pulse(x, y, $urandom_range(15), c, $urandom_range(8), $urandom_range(9, 20));
+      trigger(c + active_latency);
+    end
+    pixcfg.load();
+    wait_crossing(first + 14 + active_latency + 10);
+    settle(PIXCFG_WAIT);
+  end
+
+  calib_drain();
+  check_epoch();
+  check_inject_model();
+  foreach (model.events[k]) foreach (model.events[k].records[r]) optional_pixels += $countones(model.events[k].records[r].optional);
+  $display("%0d pixels of triggered records near a load could go either way", optional_pixels);
+  if (optional_pixels == 0) fail("expected hits near the loads");
+  expect_no_errors();
+endtask
+
+// ==== Clear and a pending injection ====
+
+task automatic test_clear_inject();
+  region_config_t layout[];
+  int unsigned cancelled;
+  longint first;
+
+  calib_reset();
+  lock_link();
+  program_latency(32);
+  for (int x = 0; x < REGION_COLS; x++) begin
+    random_config(layout, 10, 25);
+    chain_write(x, 1'b0, layout);
+  end
+  pixcfg_load();
+  set_ctrl(1'b1, 1'b0);
+
+  // The clear frame follows the injection frame, so it is decoded
+  // 9 (delay - 4) + phase - 1 cycles before the injection's port cycle.
+  for (int delay = 4; delay <= 7; delay++) begin
+    for (int unsigned phase_value = 0; phase_value < 9; phase_value++) begin
+      set_inj_conf(delay, phase_value);
+      first = u_cmd.next_frame_crossing();
+      send_injection($urandom_range(9, 40));
+      u_cmd.send_clear();
+
+      // a trigger on the injected crossing, which the clear makes incomplete, and traffic after the clear
+      trigger(first + 3 + delay + active_latency);
+      calib_traffic(first + 40, first + 60, 60, 50);
+      wait_crossing(first + 60 + active_latency + 10);
+    end
+  end
+
+  // an injection that fires well before the clear keeps its auto-trigger
+  set_inj_conf(6, 2);
+  first = u_cmd.next_frame_crossing();
+  send_injection(20);
+  wait_crossing(first + 3 + 6 + active_latency + 2);
+  u_cmd.send_clear();
+  settle(300);
+
+  calib_drain();
+  check_inject_model();
+  check_epoch();
+  cancelled = inject_requests.size() - model.injections.size();
+  $display("%0d injection frames, %0d injections cancelled by a clear", inject_requests.size(), cancelled);
+  if (cancelled == 0 || cancelled == inject_requests.size()) fail("expected injections on both sides of the clear");
 endtask
 
 `SGR_TEST(pixcfg)
@@ -854,3 +1128,7 @@ endtask
 `SGR_TEST(selftrig)
 `SGR_TEST(upsets)
 `SGR_TEST(monitoring)
+`SGR_TEST(strobe_errors)
+`SGR_TEST(latency_internal)
+`SGR_TEST(load_masks)
+`SGR_TEST(clear_inject)
