@@ -45,12 +45,27 @@ package sgr_model_pkg;
   localparam int unsigned QUIET_CYCLES = 3000;
   localparam int unsigned FLIGHT_MARGIN = 300;
   localparam int unsigned COUNTER_MARGIN = 60;
-  localparam int unsigned REPLY_PUSH_MARGIN = 20;
 
-  // A pixel configuration load decoded in cycle d is in force for edges and
-  // injections from cycle d + LOAD_LAST on, and not before d + LOAD_FIRST.
-  localparam longint unsigned LOAD_FIRST = 0;
-  localparam longint unsigned LOAD_LAST = 40;
+  // A read decoded in d meets the reply FIFO in d + 2. A reply leaves the
+  // FIFO less than REPLY_FLIGHT cycles before the receiver has its frame, and
+  // a PIXCFG_DATA reply enters it within PIXCFG_REPLY_CYCLES of its read.
+  localparam longint unsigned REPLY_ENTRY_DELAY = 2;
+  localparam longint unsigned REPLY_FLIGHT = 100;
+  localparam longint unsigned PIXCFG_REPLY_CYCLES = 514;
+
+  // A pixel configuration load decoded in cycle d is in force for edges from
+  // cycle d + LOAD_EDGE_DELAY on, for the hit-OR of a crossing whose next
+  // crossing starts then or later, and for o_inject from d + LOAD_INJECT_DELAY.
+  localparam longint unsigned LOAD_EDGE_DELAY = 9;
+  localparam longint unsigned LOAD_INJECT_DELAY = 12;
+
+  // Internal trigger marks reach the trigger map 8 cycles before the port
+  // cycle of their injection, or 25 cycles after their crossing starts for a
+  // hit-OR mark (26 when an injection mark arrives in the same cycle). A
+  // latency write decoded in d sees the marks that arrived by d + 2.
+  localparam longint unsigned INJECT_MARK_LEAD = 8;
+  localparam longint unsigned SELF_MARK_DELAY = 25;
+  localparam longint unsigned PENDING_DELAY = 2;
 
   // Records of a crossing are built once every ToT in it is final, and the
   // ring keeps them well past the longest latency.
@@ -68,11 +83,8 @@ package sgr_model_pkg;
     REC_FREE
   } rec_status_e;
 
-  // Pixels in optional may be missing, because a configuration load near
-  // their hit may or may not have masked them.
   typedef struct {
     tb_record_t rec;
-    bit [15:0] optional;
     rec_status_e status;
   } exp_record_t;
 
@@ -171,7 +183,6 @@ package sgr_model_pkg;
   // A record in the ring, with its region and buffer outcome
   typedef struct {
     tb_record_t rec;
-    bit [15:0] optional;
     int unsigned region;
     int unsigned hits;
     rec_status_e status;
@@ -1022,7 +1033,7 @@ package sgr_model_pkg;
       injections.push_back(shot);
       injection_pending = 1;
       injection_fire_cycle = shot.cycle;
-      if (shot.autotrig) mark_internal(shot.crossing, shot.cycle);
+      if (shot.autotrig) mark_internal(shot.crossing, shot.cycle - INJECT_MARK_LEAD);
     endfunction
 
     function void global_pulse(bit [4:0] targets, longint unsigned decode);
@@ -1120,6 +1131,7 @@ package sgr_model_pkg;
       change.value = value;
       latencies.push_back(change);
       regs[1] = 16'(value);
+      retime_marks(decode);
       if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
       if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
       if (v_lo > v_hi) v_hi = v_lo;
@@ -1129,10 +1141,22 @@ package sgr_model_pkg;
     // or when the last event's header leaves long after it, and surely taken
     // when every earlier trigger and header is long past. Headers arrive in
     // order, so the last event decides.
+    // Marks that arrive after an accepted write trigger with the new latency
+    function void retime_marks(longint unsigned decode);
+      internal_trigger_t later[$];
+      for (int n = trigger_map.size() - 1; n >= 0; n--) begin
+        if (trigger_map[n].marked_cycle <= decode) continue;
+        later.push_back(trigger_map[n]);
+        trigger_map.delete(n);
+      end
+      foreach (later[n]) mark_internal(later[n].s, later[n].marked_cycle);
+    endfunction
+
     function bit in_flight(longint unsigned decode);
       int last = int'(events.size()) - 1;
       longint unsigned header;
-      if (trigger_map.size() != 0 || selftrig_pending(decode)) return 1;
+      foreach (trigger_map[n]) if (trigger_map[n].marked_cycle <= decode + PENDING_DELAY) return 1;
+      if (selftrig_pending(decode)) return 1;
       if (last < 0) return 0;
       header = (last < headers.size()) ? headers[last] : NEVER;
       if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
@@ -1143,10 +1167,13 @@ package sgr_model_pkg;
       return 0;
     endfunction
 
-    // Self-trigger marks of the crossings whose records are not built yet.
-    // A mark is surely in the trigger map STORE_MARGIN crossings after its
-    // crossing ends, and a write between the crossing's start and then may
-    // meet it or not.
+    function longint unsigned self_mark_cycle(longint c);
+      longint unsigned at = cycle_of(c) + SELF_MARK_DELAY;
+      foreach (injections[n]) if (injections[n].autotrig && injections[n].cycle - INJECT_MARK_LEAD == at) return at + 1;
+      return at;
+    endfunction
+
+    // Hit-OR marks of the crossings whose records are not built yet
     function bit selftrig_pending(longint unsigned decode);
       longint c = built_crossing + 1;
       bit [3:0] hit_or = 0;
@@ -1155,11 +1182,7 @@ package sgr_model_pkg;
         if (next && hit_or != 0) begin
           bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
           bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
-          if (ctrl[4] && table_bits[hit_or]) begin
-            if (cycle_of(c + 1 + STORE_MARGIN) <= decode) return 1;
-            errors.push_back($sformatf("latency write at cycle %0d near the self-trigger of crossing %0d", decode, c));
-            return 1;
-          end
+          if (ctrl[4] && table_bits[hit_or] && self_mark_cycle(c) <= decode + PENDING_DELAY) return 1;
         end
         if (n == hits.size() || cycle_of(longint'(hits[n].crossing)) > decode) break;
         if (next) begin
@@ -1167,9 +1190,10 @@ package sgr_model_pkg;
           hit_or = 0;
         end
         begin
-          int unsigned epoch = config_index_at(hits[n].cycle);
           int unsigned region = hits[n].col * region_rows + hits[n].row;
-          if (!configs[epoch].regions[region].mask[hits[n].pixel]) hit_or[configs[epoch].regions[region].group] = 1'b1;
+          region_config_t at_edge = configs[config_in_force(hits[n].cycle)].regions[region];
+          region_config_t at_line = configs[config_in_force(cycle_of(c + 1))].regions[region];
+          if (!at_edge.mask[hits[n].pixel]) hit_or[at_line.group] = 1'b1;
         end
       end
       return 0;
@@ -1285,7 +1309,6 @@ package sgr_model_pkg;
           continue;
         end
         item.rec = ring_records[slot][n].rec;
-        item.optional = ring_records[slot][n].optional;
         item.status = ring_records[slot][n].status;
         if (item.status == REC_OVERFLOW) ev.possible_lost++;
         ev.records.push_back(item);
@@ -1317,37 +1340,37 @@ package sgr_model_pkg;
 
     // ==== Region buffers ====
 
-    // Mask of one pixel at an edge: surely set, or undecided when loads near
-    // the edge disagree
-    function void mask_at(int unsigned region, int unsigned pixel, longint unsigned cycle, output bit masked,
-                          output bit undecided);
-      int unsigned newest = (cycle >= LOAD_FIRST) ? config_index_at(cycle - LOAD_FIRST) : 0;
-      int unsigned oldest = (cycle >= LOAD_LAST) ? config_index_at(cycle - LOAD_LAST) : 0;
-      bit any_set = 0;
-      bit any_clear = 0;
-      for (int unsigned n = oldest; n <= newest; n++) begin
-        if (configs[n].regions[region].mask[pixel]) any_set = 1;
-        else any_clear = 1;
-      end
-      masked = !any_clear;
-      undecided = any_set && any_clear;
-    endfunction
-
-    // Whether a load may take effect while crossing c or its hit-OR is handled
-    function bit load_near(longint c);
-      for (int n = configs.size() - 1; n > 0; n--) begin
-        if (configs[n].cycle + LOAD_FIRST < cycle_of(c + 1 + STORE_MARGIN) && configs[n].cycle + LOAD_LAST > cycle_of(c))
-          return 1;
-      end
-      return 0;
+    // Active configuration at the regions in a port cycle
+    function int unsigned config_in_force(longint unsigned cycle);
+      return (cycle >= LOAD_EDGE_DELAY) ? config_index_at(cycle - LOAD_EDGE_DELAY) : 0;
     endfunction
 
     // Hit-OR groups in force at the given cycle, which only moves forward
     function void config_at(longint unsigned cycle);
-      while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle <= cycle) begin
+      while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle + LOAD_EDGE_DELAY <= cycle) begin
         config_pos++;
         foreach (active_group[r]) active_group[r] = configs[config_pos].regions[r].group;
       end
+    endfunction
+
+    // Around an early strobe in cycle s the regions keep the old rhythm, so
+    // an edge from the crossing that it cuts short up to s + 8, or a pulse
+    // high in s, may be recorded wrong. A pulse is high in s when its ToT
+    // counts s, which is the phase-0 cycle after those from its edge to s.
+    // A saturated pulse can last past its count unseen, so tests keep the
+    // front end quiet around an early strobe.
+    function void early_strobe_hit(tb_hit_t hit, longint unsigned strobe);
+      longint first = crossing_of(hit.cycle);
+      longint starts;
+      if (hit.cycle + PHASES >= strobe && hit.cycle < strobe + PHASES) begin
+        errors.push_back($sformatf("edge in cycle %0d within a crossing of the early strobe of cycle %0d", hit.cycle,
+                                   strobe));
+        return;
+      end
+      if (hit.cycle > strobe) return;
+      starts = crossing_of(strobe - 1) - first + ((cycle_of(first) == hit.cycle) ? 1 : 0);
+      if (longint'(hit.tot) > starts)
+        errors.push_back($sformatf("pulse from cycle %0d may be high in the early strobe's cycle %0d", hit.cycle, strobe));
     endfunction
 
     // Records of every crossing up to last, from the hits in order, each
@@ -1357,7 +1380,6 @@ package sgr_model_pkg;
         longint c = built_crossing + 1;
         int unsigned slot = c % RING;
         bit [3:0] hit_or = 0;
-        bit near_load = load_near(c);
         built_crossing = c;
         ring_crossing[slot] = c;
         ring_records[slot].delete();
@@ -1367,26 +1389,16 @@ package sgr_model_pkg;
           tb_hit_t hit = hits[hit_pos];
           int unsigned region = hit.col * region_rows + hit.row;
           int index;
-          bit masked;
-          bit undecided;
           hit_pos++;
           if (longint'(hit.crossing) < c) begin
             errors.push_back($sformatf("hit of crossing %0d reached the model after its records were built",
                                        hit.crossing));
             continue;
           end
-          foreach (strobe_faults[n]) begin
-            if (strobe_faults[n].early && hit.cycle + PHASES >= strobe_faults[n].cycle &&
-                hit.cycle < strobe_faults[n].cycle + PHASES)
-              errors.push_back($sformatf("edge in cycle %0d within a crossing of the early strobe of cycle %0d",
-                                         hit.cycle, strobe_faults[n].cycle));
-          end
-          mask_at(region, hit.pixel, hit.cycle, masked, undecided);
-          if (masked) continue;
-          if (undecided) near_load = 1'b1;
+          foreach (strobe_faults[n]) if (strobe_faults[n].early) early_strobe_hit(hit, strobe_faults[n].cycle);
+          if (configs[config_in_force(hit.cycle)].regions[region].mask[hit.pixel]) continue;
           if (record_crossing[region] != c) begin
             ring_record_t entry;
-            entry.optional = 0;
             entry.rec.col = hit.col;
             entry.rec.row = hit.row;
             entry.rec.hitmap = 0;
@@ -1405,7 +1417,6 @@ package sgr_model_pkg;
           ring_records[slot][index].rec.hitmap[hit.pixel] = 1'b1;
           ring_records[slot][index].rec.phase[hit.pixel] = 4'(hit.phase);
           ring_records[slot][index].rec.tot[hit.pixel] = 4'(hit.tot);
-          ring_records[slot][index].optional[hit.pixel] = undecided;
           ring_records[slot][index].hits++;
         end
 
@@ -1419,11 +1430,9 @@ package sgr_model_pkg;
         if (hit_or != 0) begin
           bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
           bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
-          if (ctrl[4] && near_load)
-            errors.push_back($sformatf("hit-OR of crossing %0d near a pixel configuration load", c));
           if (ctrl[4] && table_bits[hit_or]) begin
             self_triggers.push_back(c);
-            mark_internal(c, cycle_of(c + 1));
+            mark_internal(c, self_mark_cycle(c));
           end
         end
       end
@@ -1469,14 +1478,6 @@ package sgr_model_pkg;
       end
       entry.status = (upper < buffer_depth) ? REC_MUST : REC_OVERFLOW;
       entry.lost = lower >= buffer_depth;
-
-      // a record that a load may have masked whole may be missing
-      if (entry.optional == entry.rec.hitmap) begin
-        if (upper >= buffer_depth)
-          errors.push_back($sformatf("record of crossing %0d near a load may be masked or lost", c));
-        entry.status = REC_FREE;
-        entry.lost = 0;
-      end
       if (entry.lost || entry.status == REC_OVERFLOW) begin
         lost_record_crossings.push_back(c);
         lost_record_sure.push_back(entry.lost);
@@ -1633,35 +1634,24 @@ package sgr_model_pkg;
       end
     endfunction
 
-    // Enabled injection pixels of a region at a cycle, as o_inject must show
-    // them: the pixels of sure are high, and those of maybe may be
-    function void inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row, output bit [15:0] sure,
-                                   output bit [15:0] maybe);
-      int unsigned newest = (cycle >= LOAD_FIRST) ? config_index_at(cycle - LOAD_FIRST) : 0;
-      int unsigned oldest = (cycle >= LOAD_LAST) ? config_index_at(cycle - LOAD_LAST) : 0;
-      sure = 16'hFFFF;
-      maybe = 16'h0000;
-      for (int unsigned n = oldest; n <= newest; n++) begin
-        sure &= configs[n].regions[col*region_rows+row].inject_enable;
-        maybe |= configs[n].regions[col*region_rows+row].inject_enable;
-      end
-      maybe &= ~sure;
+    // Enabled injection pixels of a region at a cycle, as o_inject must show them
+    function bit [15:0] inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row);
+      int unsigned epoch = (cycle >= LOAD_INJECT_DELAY) ? config_index_at(cycle - LOAD_INJECT_DELAY) : 0;
+      return configs[epoch].regions[col*region_rows+row].inject_enable;
     endfunction
 
   endclass
 
   // ==== Reply FIFO ====
 
-  // A read finds the reply FIFO full when eight earlier replies are held. A
-  // reply is held from its read until it leaves for its service frame, which
-  // is before the frame arrives and, by the flight margin, not much before.
-  // So the arrival of the replies bounds what each read found. Reads are
-  // taken in order, each against the outcome seen for the earlier ones, and
-  // a read that may go either way takes the outcome that the stream shows.
-  // Read n gets match[n], the index of its reply in got, or -1 when it was
-  // dropped. The first disagreement goes to mismatch, and a case outside the
-  // model's bounds to model_error, and open counts the reads that could go
-  // either way.
+  // A read finds the reply FIFO full when eight earlier replies are held two
+  // cycles after its decode. The arrival of each reply bounds when it left,
+  // so each read is kept, dropped or either. Reads are taken in order, each
+  // against the outcome seen for the earlier ones, and a read that may go
+  // either way takes the outcome that the stream shows. Read n gets match[n],
+  // the index of its reply in got, or -1 when it was dropped. The first
+  // disagreement goes to mismatch, a case outside the model's bounds to
+  // model_error, and open counts the reads that could go either way.
   function automatic void settle_reply_drops(inout exp_reply_t want[$], input tb_service_t got[$], output int match[$],
                                              output string mismatch, output longint unsigned mismatch_cycle,
                                              output string model_error, output int unsigned open);
@@ -1679,20 +1669,28 @@ package sgr_model_pkg;
     foreach (want[n]) begin
       int unsigned lower = 0;
       int unsigned upper = 0;
+      int unsigned window = 0;
       bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
+      longint unsigned check = want[n].decode_cycle + REPLY_ENTRY_DELAY;
       for (int j = 0; j < n; j++) begin
-        if (match[j] < 0 || want[j].decode_cycle >= want[n].decode_cycle) continue;
-        if (arrival[j] < want[n].decode_cycle) continue;
+        longint unsigned entry = want[j].decode_cycle + ((want[j].addr == PIXCFG_DATA_ADDR) ? PIXCFG_REPLY_CYCLES : 0);
+        if (match[j] < 0 || arrival[j] < check) continue;
         upper++;
-        if (want[j].addr != PIXCFG_DATA_ADDR && want[j].decode_cycle + REPLY_PUSH_MARGIN <= want[n].decode_cycle &&
-            arrival[j] > want[n].decode_cycle + FLIGHT_MARGIN)
-          lower++;
+        if (entry < want[n].decode_cycle && arrival[j] > check + REPLY_FLIGHT) lower++;
+      end
+
+      // a PIXCFG_DATA reply meets the FIFO when its shifts end
+      if (pixcfg) begin
+        foreach (want[j]) begin
+          if (j == n || (j < n && match[j] < 0)) continue;
+          if (want[j].decode_cycle < check + PIXCFG_REPLY_CYCLES && (j > n || arrival[j] >= check)) window++;
+        end
       end
 
       // PIXCFG_DATA replies come in their own order, after their shifts
       if (pixcfg) begin
-        if (upper >= REPLY_FIFO_DEPTH && model_error == "")
-          model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may be full",
+        if (window >= REPLY_FIFO_DEPTH && model_error == "")
+          model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may fill",
                                   want[n].decode_cycle);
         if (next_pixcfg < pixcfg_got.size()) begin
           match.push_back(pixcfg_got[next_pixcfg]);

@@ -60,13 +60,10 @@ package sgr_scoreboard_pkg;
       return text;
     endfunction
 
-    // The received record b against the expected a, of which the pixels in
-    // optional may be missing
-    function bit same_record(tb_record_t a, tb_record_t b, bit [15:0] optional = '0);
-      if (a.col != b.col || a.row != b.row) return 0;
-      if ((b.hitmap & ~a.hitmap) != 0 || (a.hitmap & ~optional & ~b.hitmap) != 0) return 0;
+    function bit same_record(tb_record_t a, tb_record_t b);
+      if (a.col != b.col || a.row != b.row || a.hitmap != b.hitmap) return 0;
       for (int p = 0; p < 16; p++) begin
-        if (b.hitmap[p] && (a.phase[p] != b.phase[p] || a.tot[p] != b.tot[p])) return 0;
+        if (a.hitmap[p] && (a.phase[p] != b.phase[p] || a.tot[p] != b.tot[p])) return 0;
       end
       return 1;
     endfunction
@@ -148,9 +145,8 @@ package sgr_scoreboard_pkg;
         if (seen[found])
           fail(at, $sformatf("%s record read twice %s", what, record_text(got.records[r])));
         seen[found] = 1;
-        if (!same_record(exp.records[found].rec, got.records[r], exp.records[found].optional))
-          fail(at, $sformatf("%s record expected %s (optional pixels %04h), seen %s", what,
-                             record_text(exp.records[found].rec), exp.records[found].optional,
+        if (!same_record(exp.records[found].rec, got.records[r]))
+          fail(at, $sformatf("%s record expected %s, seen %s", what, record_text(exp.records[found].rec),
                              record_text(got.records[r])));
         hits_read += $countones(got.records[r].hitmap);
         records_checked++;

@@ -901,6 +901,7 @@ task automatic test_strobe_errors();
   read_counters();
   calib_drain();
   check_epoch();
+  reply_cursor = u_rx.services.size();
   expect_no_errors();
 endtask
 
@@ -911,9 +912,30 @@ function automatic longint write_decode_crossing();
   return u_cmd.next_frame_crossing() + 19;
 endfunction
 
+// An injection frame and right after it a latency write. The write's last
+// frame is decoded 180 cycles after the injection frame, so the injection is
+// due 9 delay + phase - 181 cycles after the write's decode.
+task automatic inject_then_write(int unsigned delay, int unsigned phase_value, bit autotrig, int unsigned latency);
+  set_ctrl(autotrig, 1'b0);
+  set_inj_conf(delay, phase_value);
+  send_injection(30);
+  write_reg(5'h01, 16'(latency));
+  settle();
+  read_reg(5'h01);
+  wait_fired();
+  wait_crossing(crossing + 220);
+  quiet();
+endtask
+
+// One hit in group 0, which the self-trigger table takes alone
+task automatic group0_hit(longint c);
+  wait_crossing(c - 3);
+  u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), c, $urandom_range(8), 20);
+endtask
+
 task automatic test_latency_internal();
   region_config_t layout[];
-  longint decode;
+  longint decode_crossing;
   longint c;
 
   calib_reset();
@@ -935,75 +957,62 @@ task automatic test_latency_internal();
 
   // a self-triggered crossing whose mark waits in the trigger map
   c = crossing + 10;
-  wait_crossing(c - 3);
-  u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), c, $urandom_range(8), 20);
+  group0_hit(c);
   wait_crossing(c + 12);
   write_reg(5'h01, 16'd200);
   settle();
   read_reg(5'h01);
   read_reg(5'h08);
-  wait_crossing(c + active_latency + 10);
+  wait_crossing(c + 220);
   quiet();
 
-  // a self-triggered crossing shortly before the write is decoded
-  decode = write_decode_crossing();
-  write_reg(5'h01, 16'd200);
-  wait_crossing(decode - 11);
-  u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), decode - 8, $urandom_range(8), 20);
-  settle();
-  read_reg(5'h01);
-  wait_crossing(decode + active_latency + 10);
-  quiet();
+  // The write's decode falls in phase 1, 28 cycles after the start of the
+  // crossing three before, whose mark is then in, and 19 cycles after the
+  // start of the crossing two before, whose mark is not.
+  for (int ahead = 3; ahead >= 2; ahead--) begin
+    decode_crossing = write_decode_crossing();
+    write_reg(5'h01, 16'd200);
+    group0_hit(decode_crossing - ahead);
+    settle();
+    read_reg(5'h01);
+    wait_crossing(decode_crossing + 220);
+    quiet();
+  end
 
   // taken with nothing pending, and hits just after it trigger at the new latency
-  decode = write_decode_crossing();
-  write_reg(5'h01, 16'd200);
+  decode_crossing = write_decode_crossing();
+  write_reg(5'h01, 16'd150);
   for (int n = 0; n < 6; n++) begin
-    c = decode + 2 + 7 * n;
-    wait_crossing(c - 3);
-    u_fe.drive_pulse(0, $urandom_range(REGION_ROWS - 1), $urandom_range(15), c, $urandom_range(8), 20);
-    if (n == 3) trigger(c + 200);
+    c = decode_crossing + 2 + 7 * n;
+    group0_hit(c);
+    if (n == 3) trigger(c + 150);
   end
   settle();
   read_reg(5'h01);
-  active_latency = 200;
-  wait_crossing(decode + 60 + active_latency);
+  active_latency = 150;
+  wait_crossing(decode_crossing + 60 + active_latency);
   quiet();
 
-  // an armed injection with the auto-trigger
-  set_ctrl(1'b1, 1'b0);
-  set_inj_conf(150, 4);
-  send_injection(30);
-  settle(20);
-  write_reg(5'h01, 16'd120);
-  settle();
-  read_reg(5'h01);
-  wait_fired();
-  wait_crossing(crossing + active_latency + 10);
-  quiet();
-
-  // an armed injection without it is no internal trigger
-  set_ctrl(1'b0, 1'b0);
-  set_inj_conf(150, 6);
-  send_injection(30);
-  settle(20);
-  write_reg(5'h01, 16'd120);
-  settle();
-  read_reg(5'h01);
-  wait_fired();
-  quiet();
+  // An auto-triggered injection blocks a write once its mark is in, 8
+  // cycles before it is due: due 3 and 10 cycles after the write's decode
+  // it blocks, due 11 cycles after it does not. An injection without the
+  // auto-trigger never blocks.
+  inject_then_write(20, 4, 1'b1, 120);
+  inject_then_write(21, 2, 1'b1, 120);
+  inject_then_write(21, 3, 1'b1, 120);
+  inject_then_write(21, 3, 1'b0, 200);
 
   read_counters();
   calib_drain();
   check_epoch();
   $display("%0d latency writes taken, %0d rejected", model.latencies.size(), model.latency_rejects);
-  if (model.latency_rejects == 0 || model.latencies.size() < 2)
-    fail("expected latency writes both taken and rejected");
+  if (model.latency_rejects != 4 || model.latencies.size() != 5)
+    fail("expected the model to take 5 latency writes and reject 4");
 endtask
 
 // ==== Masks and injection enables near a load ====
 
-// o_inject against the model, whose enables near a load may go either way
+// o_inject against the model
 task automatic check_inject_model();
   int unsigned seen = inject_log.size() - epoch_first_inject;
   foreach (model.injections[n]) begin
@@ -1018,13 +1027,11 @@ task automatic check_inject_model();
                      shot.cycle, shot.crossing, shot.phase, got.cycle));
     for (int x = 0; x < REGION_COLS; x++) begin
       for (int y = 0; y < REGION_ROWS; y++) begin
-        bit [15:0] sure;
-        bit [15:0] maybe;
+        bit [15:0] want = model.inject_enable_at(shot.cycle, x, y);
         bit [15:0] pixels = got.pixels[16*(x*REGION_ROWS+y)+:16];
-        model.inject_enable_at(shot.cycle, x, y, sure, maybe);
-        if ((pixels & sure) != sure || (pixels & ~(sure | maybe)) != 0)
-          fail($sformatf("injection %0d in cycle %0d: region %0d/%0d expected pixels %04h (and maybe %04h), seen %04h",
-                         n, shot.cycle, x, y, sure, maybe, pixels));
+        if (pixels != want)
+          fail($sformatf("injection %0d in cycle %0d: region %0d/%0d expected pixels %04h, seen %04h", n, shot.cycle, x,
+                         y, want, pixels));
       end
     end
   end
@@ -1034,7 +1041,8 @@ endtask
 
 task automatic test_load_masks();
   region_config_t layout[];
-  int unsigned optional_pixels = 0;
+  int unsigned near_edges = 0;
+  int unsigned near_injections = 0;
 
   calib_reset();
   lock_link();
@@ -1043,13 +1051,13 @@ task automatic test_load_masks();
 
   // The front end reports every edge, and the model applies the masks.
   u_fe.clear_masks();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     longint first;
     random_config(layout, 50, 30);
     chain_write(0, 1'b1, layout);
 
     // hits in every region across the load, triggers on each crossing and an injection near it
-    set_inj_conf($urandom_range(4, 9), $urandom_range(8));
+    set_inj_conf($urandom_range(4, 6), $urandom_range(8));
     first = u_cmd.next_frame_crossing();
     send_injection($urandom_range(9, 30));
     u_cmd.send_gpulse(5'b00100);
@@ -1068,9 +1076,20 @@ task automatic test_load_masks();
   calib_drain();
   check_epoch();
   check_inject_model();
-  foreach (model.events[k]) foreach (model.events[k].records[r]) optional_pixels += $countones(model.events[k].records[r].optional);
-  $display("%0d pixels of triggered records near a load could go either way", optional_pixels);
-  if (optional_pixels == 0) fail("expected hits near the loads");
+
+  // edges and injections within a crossing of the cycle where each load takes effect
+  for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) begin
+    longint unsigned load;
+    if (u_cmd.log[n].kind != FR_GPULSE) continue;
+    load = u_cmd.log[n].decode_cycle;
+    for (int h = epoch_first_hit; h < u_fe.hits.size(); h++)
+      if (u_fe.hits[h].cycle + 9 >= load + LOAD_EDGE_DELAY && u_fe.hits[h].cycle < load + LOAD_EDGE_DELAY + 9) near_edges++;
+    foreach (model.injections[i])
+      if (model.injections[i].cycle + 9 >= load + LOAD_INJECT_DELAY && model.injections[i].cycle < load + LOAD_INJECT_DELAY + 9)
+        near_injections++;
+  end
+  $display("%0d edges and %0d injections within a crossing of a load taking effect", near_edges, near_injections);
+  if (near_edges == 0 || near_injections == 0) fail("expected edges and injections on both sides of the loads");
   expect_no_errors();
 endtask
 
