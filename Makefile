@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test test-full elab coverage formal mutants symbols synth gate pnr clean
+.PHONY: all lint lint-full test test-full sweep elab coverage formal mutants symbols synth gate pnr clean
 
 all: lint elab test
 
@@ -62,19 +62,28 @@ elab:
 	done
 
 # The full-size runs take over half an hour on two cores, so they have their
-# own target outside CI
+# own target outside CI, and so does the parameter sweep
 FULL_RUNS := _96x80$$
+SWEEP_RUNS := top\.sweep_
+CI_RUNS := ^(?!.*$(FULL_RUNS))(?!$(SWEEP_RUNS))
 
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) '^(?!.*$(FULL_RUNS))'
+	python3 scripts/run_tests.py --jobs $(JOBS) '$(CI_RUNS)'
 
 test-full:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'
 
+# Every parameter corner of dv/tests/top.runs, the pairwise set of CI included.
+# The 96 x 80 corners need far more memory than the others, so SWEEP can
+# narrow the set by a pattern of the run names (for example SWEEP='_(4x4|96x4|4x80)_').
+SWEEP ?= .
+sweep:
+	python3 scripts/run_tests.py --jobs $(JOBS) --build-jobs 2 '^(?=top\..*_m(63|511)$$)(?=.*$(SWEEP))'
+
 # The regression again with every build instrumented, then the merge; fails on
 # missing data, a figure below target or a cover point not hit
 coverage:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '$(CI_RUNS)'
 	python3 scripts/coverage.py
 
 # SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md
