@@ -1679,16 +1679,13 @@ package sgr_model_pkg;
         if (entry < want[n].decode_cycle && arrival[j] > check + REPLY_FLIGHT) lower++;
       end
 
-      // a PIXCFG_DATA reply meets the FIFO when its shifts end
+      // A PIXCFG_DATA reply meets the FIFO when its shifts end, and these
+      // replies come in their own order.
       if (pixcfg) begin
         foreach (want[j]) begin
           if (j == n || (j < n && match[j] < 0)) continue;
           if (want[j].decode_cycle < check + PIXCFG_REPLY_CYCLES && (j > n || arrival[j] >= check)) window++;
         end
-      end
-
-      // PIXCFG_DATA replies come in their own order, after their shifts
-      if (pixcfg) begin
         if (window >= REPLY_FIFO_DEPTH && model_error == "")
           model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may fill",
                                   want[n].decode_cycle);
