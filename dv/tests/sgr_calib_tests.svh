@@ -1012,31 +1012,29 @@ endtask
 
 // ==== Masks and injection enables near a load ====
 
-// o_inject against the model
+// o_inject against the model. An injection with no enabled pixel leaves o_inject low.
 task automatic check_inject_model();
   int unsigned seen = inject_log.size() - epoch_first_inject;
+  int unsigned next = 0;
   foreach (model.injections[n]) begin
     sgr_model_pkg::injection_t shot = model.injections[n];
+    logic [PIXELS-1:0] want = '0;
     inject_seen_t got;
-    if (n >= int'(seen))
+    for (int x = 0; x < REGION_COLS; x++)
+      for (int y = 0; y < REGION_ROWS; y++) want[16*(x*REGION_ROWS+y)+:16] = model.inject_enable_at(shot.cycle, x, y);
+    if (want == '0) continue;
+    if (next >= seen)
       fail($sformatf("injection %0d expected on o_inject in crossing %0d phase %0d (cycle %0d), not seen", n,
                      shot.crossing, shot.phase, shot.cycle));
-    got = inject_log[epoch_first_inject+n];
+    got = inject_log[epoch_first_inject+next];
+    next++;
     if (got.cycle != shot.cycle)
       fail($sformatf("injection %0d expected in cycle %0d (crossing %0d phase %0d), seen in cycle %0d", n,
                      shot.cycle, shot.crossing, shot.phase, got.cycle));
-    for (int x = 0; x < REGION_COLS; x++) begin
-      for (int y = 0; y < REGION_ROWS; y++) begin
-        bit [15:0] want = model.inject_enable_at(shot.cycle, x, y);
-        bit [15:0] pixels = got.pixels[16*(x*REGION_ROWS+y)+:16];
-        if (pixels != want)
-          fail($sformatf("injection %0d in cycle %0d: region %0d/%0d expected pixels %04h, seen %04h", n, shot.cycle, x,
-                         y, want, pixels));
-      end
-    end
+    if (got.pixels !== want)
+      fail($sformatf("injection %0d in cycle %0d expected on pixels %h, seen %h", n, shot.cycle, want, got.pixels));
   end
-  if (seen != model.injections.size())
-    fail($sformatf("expected %0d cycles with o_inject high, seen %0d", model.injections.size(), seen));
+  if (seen != next) fail($sformatf("expected %0d cycles with o_inject high, seen %0d", next, seen));
 endtask
 
 task automatic test_load_masks();
