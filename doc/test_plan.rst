@@ -14,7 +14,8 @@ Environment
 ================== ==================================================================
 Part               Function
 ================== ==================================================================
-sgr_pll_model      Core clock, crossing strobe, cycle, crossing and phase numbering
+sgr_pll_model      Core clock, crossing strobe, cycle, crossing and phase numbering,
+                   and missing or extra strobes on request
 sgr_cmd_bfm        Command link: frames of every kind, triggers at exact crossings,
                    sync frames when idle, a log of every frame and its decode cycle
 sgr_fe_bfm         Discriminator pulses on chosen pixels, crossings, phases and
@@ -32,6 +33,16 @@ second leading edge in the crossing of the first makes no hit, masked pixels
 make no hits and nothing counts before crossing 1. It keeps only the pixels
 that are high and the edges still to come, so a 48 x 40 region matrix at full
 hit rate costs little beside the design.
+
+Pulses change only at the rising clock edge, together with the design's
+registers, because every column of a hierarchical build is evaluated again
+whenever ``i_disc`` changes. An injected pixel goes high in the cycle of its
+``o_inject`` pulse and stays high for the programmed response length. The
+model takes that answer on the edges of ``o_inject`` rather than by a
+continuous assignment. With an assignment, Verilator sees a combinational loop
+through the columns and evaluates every column twice more for each change of
+``i_disc``. Each ``o_inject`` pulse must therefore return to zero before the
+next one, and the model stops the run if it does not.
 
 The design's assertions are held off for the first four cycles of the run.
 Until the first reset has passed the reset synchronizer the registers hold
@@ -52,21 +63,34 @@ trigger is handled.
 
 Hits are turned into records one crossing at a time, 20 crossings after the
 crossing, when every ToT is final. The hits of one region in one crossing
-form one record, minus the pixels that the active configuration masks. The
-records of a crossing are kept in a ring of 2,048 crossings, which is longer
-than any latency window, so an event takes its records from the ring without
-a search. Each region also keeps a short list of the earlier records that may
-still hold a buffer entry, and every new record is settled against that list
-once, when it is built. Nothing is recomputed later.
+form one record, minus the pixels that the configuration in force at the
+edge masks. A load decoded in cycle ``d`` is in force for edges from cycle
+``d + 9``, for the hit-OR of every crossing whose next crossing starts in
+``d + 9`` or later, and for ``o_inject`` from ``d + 12``, as the interface
+specification gives under Pixel configuration. The records of a crossing are
+kept in a ring of 2,048 crossings, which is longer than any latency window,
+so an event takes its records from the ring without a search. Each region
+also keeps a short list of the earlier records that may still hold a buffer
+entry, and every new record is settled against that list once, when it is
+built. Nothing is recomputed later.
 
 The model predicts internal triggers itself. An injection frame fires at
 crossing ``c3 + delay`` and the phase of INJ_CONF, unless another injection
 is pending or a clear is running, and with CTRL bit 3 it marks that crossing.
-A crossing whose records raise a hit-OR index enabled in SELFTRIG, with CTRL
-bit 4 set, is marked too. Every mark becomes a trigger ``L`` crossings later,
-merged with an external trigger at the same crossing. Internal triggers are
-handled in crossing order together with the frames that carry external ones.
-The expected ``o_inject`` pulses are in ``injections``.
+A clear decoded in cycle ``d`` cancels a pending injection due in cycle
+``d + 11`` or later. A crossing whose records raise a hit-OR index enabled in
+SELFTRIG, with CTRL bit 4 set, is marked too. The mark of an injection reaches
+the trigger map 8 cycles before its ``o_inject`` cycle, and a hit-OR mark 25
+cycles after its crossing starts (26 when an injection mark arrives in the same
+cycle). Every mark becomes a trigger ``L`` crossings later, merged with an
+external trigger at the same crossing, and a mark that arrives after an
+accepted latency write uses the new latency. Internal triggers are handled in
+crossing order together with the frames that carry external ones. The
+expected ``o_inject`` pulses are in ``injections``.
+
+The testbench gives the model every missing or extra strobe it makes. Each
+counts one strobe error, and an extra strobe starts a new crossing at once,
+so the model renumbers every later crossing from it.
 
 The model can be run in two ways. ``compute`` takes a whole epoch of stimulus
 and the header cycles received so far and replays it from the start. In
@@ -74,7 +98,8 @@ streaming use the testbench feeds each hit once its ToT is final, each frame
 and slip nibble once, each received header as it arrives, and calls
 ``advance`` every crossing or so. The decoder then trails the current cycle by
 40 crossings, so that every header that can decide a latency write has
-arrived. ``finish`` handles the rest at the end of the epoch.
+arrived. ``finish`` handles the rest at the end of the epoch. The top-level
+tests all use ``compute`` at present.
 
 Bounds
 ~~~~~~
@@ -114,20 +139,39 @@ Clear                            Data events whose header may not have left at t
                                  whole, cut short or header-only dropped. Triggers selecting
                                  crossings older than the clear's ``V`` are incomplete. ``V`` is 17
                                  crossings after the crossing of the clear's decode at every
-                                 decode phase, as the specification's clear rule gives. Injection
-                                 frames and hit-OR marks at the end of a clear are model errors.
-Latency write                    Surely rejected when the last event's header arrives more than
-                                 300 cycles after the write or an internal trigger is pending, and
-                                 surely accepted when every earlier trigger and header is at least
-                                 3,000 cycles older. In between, and with the self-trigger enabled,
-                                 it is a model error. ``V`` after an accepted write is exact to two
-                                 crossings.
+                                 decode phase, as the specification's clear rule gives. A hit-OR
+                                 mark made during a clear and an injection frame decoded at its
+                                 end are model errors.
+Latency write                    Rejected, exactly, when an internal trigger is pending. A write
+                                 decoded in cycle ``d`` sees every mark that reached the trigger
+                                 map by ``d + 2`` and whose trigger has not been issued. Otherwise
+                                 it is surely rejected when the last event's header arrives
+                                 more than 300 cycles after the write, and surely accepted when
+                                 every earlier trigger and header is at least 3,000 cycles older.
+                                 In between it is a model error. ``V`` after an accepted write is
+                                 exact to two crossings.
 Latency decrease                 For 40 crossings a record counts the entries of the previous
                                  latency as possibly held. An entry counts as surely held only
                                  within the smallest latency in force since its crossing.
 Counters                         An increment within 60 cycles of a counter clear may fall on either
-                                 side of it, and a lost record counts only from 20 cycles after its
-                                 crossing ends.
+                                 side of it. A lost record counts only from 20 cycles after its
+                                 crossing ends, and a strobe error or TMR correction only from 60
+                                 cycles after its cycle.
+Reply dropped                    A read decoded in cycle ``d`` is dropped when 8 replies are held
+                                 in the reply FIFO in ``d + 2``. A reply leaves the FIFO less than
+                                 100 cycles before its frame arrives, so one whose frame arrives
+                                 within 100 cycles after ``d + 2`` may or may not still be held.
+                                 A read that depends on such a reply may go either way, and it
+                                 takes the outcome that the stream shows.
+                                 ``CNT_REPLY_DROPS`` counts the dropped reads. A PIXCFG_DATA reply
+                                 enters the FIFO up to 514 cycles after its read, and a PIXCFG_DATA
+                                 read while the FIFO may fill is a model error.
+Extra strobe                     Around an extra strobe in cycle ``s`` the regions follow crossing
+                                 markers that no longer match, and the specification allows hits
+                                 to be recorded wrong until one crossing after the next regular
+                                 strobe. An edge within nine cycles of ``s`` on either side, or a
+                                 pulse that may still be high in ``s``, is a model error, so the
+                                 tests keep the front end quiet around extra strobes.
 Chain access                     An access, load or capture within 512 cycles of the previous chain
                                  access is a model error.
 ================================ =================================================================
@@ -151,24 +195,29 @@ and the truncated flag is required when more than 1,024 records must be
 stored.
 
 Register replies are compared in read order, by address and value (exact, or
-within the model's range for counters), except that PIXCFG_DATA replies are
-compared in their own order because later replies may overtake them. Counter
+within the model's range for counters), less the reads that the model drops
+on a full reply FIFO. PIXCFG_DATA replies are compared in their own order
+because later replies may overtake them. A reply that arrives for a dropped
+read, or a missing reply for a read that must be answered, fails. Counter
 service frames must rotate through 0x10 to 0x1C starting at 0x10 after reset.
 
-In streaming use the scoreboard checks each received event as soon as the
-model has settled it, which is once the next header has arrived and the
-decoder has passed it. For the rate test it reports these figures:
+The rate test prints these figures from the hits driven and the events
+received:
 
 ============================== ============================================================
 Figure                         Meaning
 ============================== ============================================================
-Hits in triggered crossings    Hits driven in every crossing that a checked event selects,
+Hits in triggered crossings    Hits driven in every crossing that a trigger selects,
                                including records lost to a full buffer
-Hits read out                  Pixels in the records received and matched, and their ratio
-                               to the hits in triggered crossings
-Dropped, incomplete            Received events with that flag
-Lost                           Triggers the model lost to a full queue, and lost flags seen
+Hits read out                  Pixels in the records received, and their ratio to the hits
+                               in triggered crossings
+Dropped, lost, incomplete      Received events with that flag
 Overflow, truncated            Received events with that flag
+Counters                       Last replies of ``CNT_LOST_RECORDS``, ``CNT_DROPPED``,
+                               ``CNT_LOST`` and ``CNT_TRUNCATED``
+Occupancy                      Peak event-queue and slot occupancy, seen from the stream
+Lane use                       Header and data frames as a share of all frames, from the
+                               first trigger to the last
 ============================== ============================================================
 
 Tests
@@ -176,7 +225,16 @@ Tests
 
 Each test prints ``PASS`` as its last line. On a mismatch it stops with
 ``$fatal`` and prints the configuration, seed, cycle, expected and seen
-values. A watchdog ends a hung run after ``+max_cycles`` cycles.
+values. A watchdog ends a hung run after ``+max_cycles`` cycles (2,000,000
+unless given). With ``+stall_cycles=N`` the run also fails when triggers are
+waiting for their events and no event has arrived for ``N`` cycles, and
+``+progress=N`` prints the events received, the triggers sent and the hits
+driven every ``N`` cycles. The full-size runs set all three, with cycle limits
+of 30,000 (column_burst), 50,000 (empty_latency) and 60,000 (rate) and a stall
+limit of 5,000 cycles.
+
+Two runs fail on the design as it stands and are listed with their reasons in
+``dv/known_failures``: ``clear_ahead_4x4`` and ``exact_96x4_d16_1lane_m511``.
 
 ================ ==============================================================================
 Test             What it checks
@@ -186,9 +244,11 @@ exact_hits       Random clusters of one to four pixels (spanning regions, one or
                  crossings with hits and 2% of the others, at the latency given by
                  ``+latency``. Full event and record comparison, then every counter read back.
 empty_latency    For each of the nine nibble phases, after a reset and lock, one trigger at
-                 each pattern position with nothing queued. The delay from the decode cycle
-                 of the trigger frame to the header entering the framer must be at most 48
-                 cycles and the same for all 36 measurements. The value is printed.
+                 each pattern position with nothing queued, at latency 32. The delay from the
+                 decode cycle of the trigger frame to the header entering the framer must be
+                 at most 48 cycles and the same for all 36 measurements. The value is
+                 printed. After each phase the test waits for its four events, then 500
+                 cycles more, and checks them against the model before the next reset.
 four_in_frame    Twelve frames with pattern 1111, each selected crossing carrying one to three
                  clusters, so four events per frame with positions 0 to 3 in their tags.
 burst            Every region hit in one crossing (one large event), then 36 to 40 triggers on
@@ -204,6 +264,13 @@ bcr              Traffic with BCR frames, ECR frames and trigger frames carrying
                  so reported counts and event numbers restart where the specification says.
 clear            Two clears in the middle of traffic, with the outcomes of the Clear section
                  and every later event exact.
+clear_ahead      Fifty-eight one-hit events move every slot pointer into its second ring
+                 turn. Then six large events outside the last column take slots 26 to 31,
+                 and two small events in the last column alone take slots 0 and 1 of the
+                 third turn. A clear is sent while one lane still carries the large events,
+                 so it finds the last column ahead of the builder and across the wrap. The
+                 events around the clear follow the Clear bounds, and traffic after it must
+                 be exact.
 reset            Chip reset in the middle of traffic. Events received before it must be a
                  prefix of the expected stream. A command nibble is placed on the link in the
                  first cycle after reset, and a pixel rises then and stays high into crossing 1,
@@ -248,7 +315,8 @@ column_burst     Rate traffic in every region, and one random column with a clus
                  arriving in that column every third crossing for 240 crossings, one in three
                  of them triggered. The column FIFO and its credits back up while the builder
                  merges every column. Full model comparison, with the overflow flag wherever
-                 a record may be lost.
+                 a record may be lost. The counters are read only once every event is out,
+                 because reads that meet the reply FIFO full behind the burst are dropped.
 pixcfg           A capture after reset gives all-zero chains. A configuration written into
                  one column, and one written into all columns, read back word by word over a
                  full turn. After a load, random hits on every pixel: masked pixels make no
@@ -279,30 +347,93 @@ monitoring       Counter frames rotate 0x10 to 0x1C, only in service slots, at l
                  that are multiples of 64 after reset and spaced by 5, 4 (for 3), 17 and 64
                  after writes, with none at ratio 0. Every counter but ``CNT_TRIGGERS`` reads
                  0, which never decreases. Then 24 reads back to back while eight large
-                 events fill the link: the replies that arrive are in read order with the
-                 right values, and ``CNT_REPLY_DROPS`` counts the rest. The model expects no
-                 dropped reply, so this last part checks events against the model and the
-                 replies in the test.
+                 events fill the link. The model decides which reads find the reply FIFO
+                 full, the other replies must arrive in read order with the right values,
+                 and ``CNT_REPLY_DROPS``, read once the link is quiet, must count the
+                 dropped ones. At least one read must be dropped.
+strobe_errors    Six rounds of traffic at latency 100. In three the next regular strobe is
+                 left out in mid-traffic. In the other three an extra strobe at phase 2 to 8
+                 restarts the crossing rhythm once the front end is quiet, while the events
+                 of the traffic before are still being read out. ``CNT_STROBE_ERRORS`` is
+                 read after each round, after a missing and an extra strobe in one crossing,
+                 and after a counter clear, and every event and reply is checked against
+                 the model.
+latency_internal Latency writes against pending internal triggers, with one hit-OR group per
+                 column and SELFTRIG taking group 0 alone. A write while a hit-OR mark waits
+                 in the trigger map is rejected. Marks that arrive 3 cycles before and 6
+                 cycles after a write's decode fall on either side of the ``d + 2`` rule. A
+                 write with nothing pending is taken, and triggers after it use the new
+                 latency. Auto-triggered injections due 3 and 10 cycles after the write's
+                 decode block it, one due 11 cycles after does not, and an injection without
+                 the auto-trigger never does. The model must take five writes and reject
+                 four.
+load_masks       Six loads of a random configuration (half the pixels masked) into every
+                 column, each sent right after an injection frame with the auto-trigger and
+                 a delay of 4 to 6. Three pulses hit every region in each of the ten
+                 crossings around the load, and every crossing is triggered. The front end
+                 reports every edge and the model applies the masks, so every record and
+                 every ``o_inject`` pulse must match the configuration in force. The run
+                 must put edges and injections within a crossing of a load taking effect.
+clear_inject     Latency 32 with the auto-trigger on. An injection frame followed at once by
+                 a clear, for delays 4 to 7 at all nine phases, so the injection falls from
+                 one cycle before the clear's decode ``d`` to ``d + 34``, with a trigger on
+                 the injected crossing and traffic after the clear. ``o_inject`` must match
+                 the model's ``d + 11`` cut-off and every event the Clear bounds. An
+                 injection that fires well before a clear keeps its auto-trigger.
+lanes_ratio      Traffic at every active lane count from the built count down to one, two
+                 rounds each, cycling through service ratios 0, 2, 4, 7 and 64, with the full
+                 event check. The lanes change only while the link is idle, and receiver
+                 errors are checked from the next alignment frame on.
+commands         A frame of every kind with one bit of its second symbol flipped, between
+                 good triggers on hits, then syncs with a valid second symbol other than 31,
+                 two good no-op frames and a global pulse to bit 4 alone.
+                 ``CNT_CMD_ERRORS`` is read after each, and every bad frame counts one error.
+internal_frames  Auto-triggered injections whose internal trigger falls on each of the four
+                 crossings of an ECR frame, then of a clear frame. The events of the clear
+                 frame's crossings must be header-only and incomplete, the others whole, and
+                 the model decides the event numbers around the ECR. ``o_inject`` is checked
+                 and all eight internal events must arrive.
+misaligned_syncs A two-nibble slip while the link alternates sync and no-op frames, so that
+                 at the old alignment every other frame starts with the sync frame's second
+                 symbol. The decoder must lose lock on eight misaligned syncs, never on a run
+                 of bad frames, relock and read out the triggers that follow exactly.
+matched_overflow In PRBS mode no event leaves, so matched records wait in their buffers. The
+                 other regions of column 0 first get more records than the column FIFO holds,
+                 then region 0 gets one record in each of ``BUFFER_DEPTH`` crossings, all
+                 triggered. One more record in that region must be lost, and its event must
+                 carry the overflow flag and no record.
+relock_selftrig  Self-triggers on every hit while the link slips one nibble three times, so
+                 the decoder loses lock and relocks at each of the other alignments. Internal
+                 triggers must go on while the decoder is unlocked, with none missing or
+                 repeated.
+truncation       On a build of more than 1,024 regions, three triggered crossings: one with a
+                 record in every region, one with exactly 1,024 records and one with 1,025.
+                 The first and last must be cut at 1,024 records with the truncated flag, and
+                 the second must arrive whole.
 ================ ==============================================================================
 
 Configurations
 --------------
 
 The runs are listed in ``dv/tests/top.runs``. The first end-to-end build is
-4 x 4 regions with one lane, where every test runs, ``exact_hits`` at
-latencies 32, 100, 400 and 511. Striping and other sizes run at 8 x 4 regions
-with two lanes, 8 x 4 regions with four-entry buffers and a maximum latency
-of 63, and 4 x 8 regions with four lanes. The inject sweep and pixcfg also
-run at 8 x 4 regions with two lanes.
+4 x 4 regions with one lane, where every test runs except rate, column_burst
+and truncation, with ``exact_hits`` at latencies 32, 100, 400 and 511.
+Striping and other sizes run at 8 x 4 regions with two lanes, 8 x 4 regions
+with four-entry buffers and a maximum latency of 63, and 4 x 8 regions with
+four lanes. The inject sweep, pixcfg and load_masks also run at 8 x 4 regions
+with two lanes, and lanes_ratio runs at 4 x 8 regions with four lanes and at
+4 x 4 regions with 16-entry buffers and three lanes.
 
-The rate point runs at 48 x 40 regions with one lane, and the full size at
-96 x 80 regions with four lanes, both with 12-entry buffers and a maximum
-latency of 511. Each of these has one build, shared by its runs. A flat
-Verilator build pays for every region instance on its own, and at 48 x 40 it
-wrote 667 MB of C++ and held 4.3 GB before its compilation was stopped. These
-two builds therefore take ``dv/tests/hier.vc``, which makes ``sgr_column`` a
-hierarchical block. Every column shares one library of its regions, so
-adding columns costs little. The file passes an empty parameters file as
+The rate point runs at 48 x 40 regions with one lane (rate and truncation),
+and the full size at 96 x 80 regions with four lanes (rate with 200 triggers,
+empty_latency, column_burst, and exact_hits at latency 511 over 600
+crossings), both with 12-entry buffers and a maximum latency of 511. Each of
+these has one build, shared by its runs. A flat Verilator build pays for
+every region instance on its own, and at 48 x 40 it wrote 667 MB of C++ and
+held 4.3 GB before its compilation was stopped. These two builds, and the
+96 x 4 and 4 x 80 corners below, therefore take ``dv/tests/hier.vc``, which
+makes ``sgr_column`` a hierarchical block. Every column shares one library of
+its regions, so adding columns costs little. The file passes an empty parameters file as
 well, because Verilator 5.052 uses the block's library in place of its
 parameterized instances only when one is given, and otherwise builds the
 column flat without a warning. With the block in use the top-level C++ calls
@@ -310,7 +441,38 @@ the column library (``Vsgr_column_*``) and contains no region.
 
 A run can carry ``timeout=SECONDS`` among its arguments, which the runner
 takes as its own time limit instead of passing it on, and
-``run_tests.py --build-jobs`` sets the compile jobs of each build.
+``run_tests.py --build-jobs`` sets the compile jobs of each build. Runs with
+a time limit of their own, and their builds, start first.
+
+``make test`` runs every run of the list except the sweep below, the 48 x 40
+and 96 x 80 runs included, and ``make test-full`` runs the 96 x 80 runs alone.
+
+Parameter corners
+~~~~~~~~~~~~~~~~~
+
+The parameters are tested at the ends of their ranges: 4 and 96 region
+columns, 4 and 80 region rows, buffer depth 4 and 16, one and four lanes, and
+a maximum latency of 63 and 511. Every pair of these minimum and maximum
+values is met by one of the five builds below or by the full-size build,
+whose buffer depth is free in the pairwise set. Each of the five runs
+``exact_hits`` at its maximum latency and ``empty_latency``, in
+``make test``.
+
+=========== ============ ===== ===========
+Regions     Buffer depth Lanes MAX_LATENCY
+=========== ============ ===== ===========
+96 x 4      4            4     63
+96 x 4      16           1     511
+4 x 80      4            1     511
+4 x 80      16           4     63
+4 x 4       4            1     63
+=========== ============ ===== ===========
+
+``make sweep`` runs every corner of ``dv/tests/top.runs``, these five
+included: the other minimum and maximum combinations, and two and three lanes
+at every size, the 96 x 80 ones among them. ``SWEEP`` narrows it by a pattern
+of the run names (for example ``SWEEP='_(4x4|96x4|4x80)_'``), because the
+96 x 80 corners take far longer than the others. The sweep is not part of CI.
 
 Rate point
 ~~~~~~~~~~
@@ -336,10 +498,8 @@ Lane payload use                       72.1% (header and data frames of all
 ====================================== ==========================================
 
 The occupancies are read from the stream, so they include the link delay and
-are upper bounds. The three full-size runs (``rate_96x80``,
-``empty_latency_96x80`` and ``column_burst_96x80``) take longer than the
-regression can afford on two cores, so they run from ``make test-full``
-instead of ``make test``.
+are upper bounds. The full-size rate run, ``top.rate_96x80``, sends 200
+triggers and runs in ``make test`` with the other 96 x 80 runs.
 
 Cover points
 ------------
@@ -357,6 +517,8 @@ Both sides of every stamp wrap     stamp_wrap
 BCR flag with triggers             bcr
 ECR between triggers               bcr
 Region buffer full (overflow)      exact_8x4_d4_l63
+Buffer full of matched records     matched_overflow
+Truncation at 1,024 records        truncation
 Clear with an event being sent     clear
 Reset in mid-traffic               reset
 Access in the first cycle after    reset
@@ -367,7 +529,17 @@ decrease and two in a row
 Stamps skipped by a decrease       latency_change
 Command errors of every kind       registers, link_errors
 Single and double bit errors       link_errors
-Lock loss and relock after slips   link_errors
+Lock loss and relock after slips   link_errors, misaligned_syncs, relock_selftrig
+Missing and extra strobes          strobe_errors
+Reply FIFO full (dropped reads)    monitoring
+Latency write against pending      latency_internal
+internal triggers
+Load near edges and injections     load_masks
+Clear near a pending injection     clear_inject
+Internal trigger in a clear or     internal_frames
+ECR frame
+Every active lane count and        lanes_ratio
+service ratio
 PRBS mode and relock after it      queue_full
 Event queue full (lost)            queue_full
 Slot table full (dropped)          queue_full, and burst if the timing fills it
@@ -376,10 +548,13 @@ Slot table full (dropped)          queue_full, and burst if the timing fills it
 Not covered here
 ----------------
 
-The top-level tests do not yet cover strobe errors and truncation past 1,024
-records. The model does not predict strobe errors or dropped register reads
-(``CNT_STROBE_ERRORS`` and ``CNT_REPLY_DROPS`` are expected to stay 0), and it
-checks the position of service frames only through the counter rotation.
+Truncation past 1,024 records is reached only by ``truncation_48x40``, which
+shares the rate-point build and has not run yet. Strobe errors and dropped
+register reads are predicted by the model and checked (strobe_errors,
+monitoring). Two cases stay model errors, so the tests keep clear of them: a
+PIXCFG_DATA read while the reply FIFO may fill, and hits near an extra strobe
+(see Bounds). The model checks the position of service frames only through
+the counter rotation, and the monitoring test checks their slots itself.
 
 Calibration and upset tests
 ---------------------------
@@ -395,9 +570,10 @@ internal triggers to expect. The testbench also logs every cycle in which
 on.
 
 A chain access keeps STATUS bit 3 set for up to 512 cycles, so the tests wait
-560 cycles after every PIXCFG_DATA access, load and capture, and every test
-ends by reading ``CNT_CMD_ERRORS``, ``CNT_DROPPED`` and ``CNT_LOST_RECORDS``
-as 0. The chain at 4 rows is 136 bits, which is 8.5 words. A configuration is
+560 cycles after every PIXCFG_DATA access, load and capture. The pixcfg,
+inject_sweep, selftrig, upsets, strobe_errors and load_masks tests end by
+reading ``CNT_CMD_ERRORS``, ``CNT_DROPPED`` and ``CNT_LOST_RECORDS`` as 0.
+The chain at 4 rows is 136 bits, which is 8.5 words. A configuration is
 therefore written as 9 words with 8 pad bits in front, and a full turn of
 reads takes 17 words (272 bits), after which the chain is back where it was.
 
@@ -416,25 +592,32 @@ its slot.
 Coverage
 --------
 
-``make coverage`` runs the regression of ``make test`` again with every
-testbench built for Verilator line, branch and user coverage, and each run
-writes its own data file under ``build/coverage/data``. It then merges them with
+``make test`` builds every run with Verilator line coverage of the RTL and
+user coverage of the cover points, and each run writes its own data file
+under ``build/coverage/data``. ``make coverage`` merges those files with
 ``verilator_coverage`` and reports each file of ``rtl/`` in
 ``build/coverage/summary.md``, with annotated sources in
-``build/coverage/annotated``. It fails when a run's data is missing or older
-than the RTL, when lines or branches of ``rtl/`` are below 90%, or when a cover
-point below is not hit. A source line counts as hit only when every block that
-spans it was entered, and branch points count one by one, summed over all
-instances and builds.
+``build/coverage/annotated``, so the regression runs once. It fails when a
+run's data is missing or older than the RTL, when lines or branches of
+``rtl/`` are below 90%, or when a cover point below is not hit. A source line
+counts as hit only when every block that spans it was entered. The arms of
+``if``, ``case`` and the conditional operator are branches, and they count one
+by one, summed over all instances and builds. Line coverage of the testbench
+and the model is turned off by ``dv/coverage/testbench.vlt``, because it is
+not reported and made an instrumented top-level build more than twice as slow
+as a plain one. Cover properties and covergroups stay in.
 
-Three lists in ``dv/coverage`` hold everything that is left out or required,
+Four lists in ``dv/coverage`` hold everything that is left out or required,
 one line each with its reason: ``exclusions`` (RTL lines), ``uninstrumented``
-(runs built without coverage) and ``cover_points``. A hole is closed with a
-new test checked by the reference model, never with an exclusion. The runs at
-48 x 40 and 96 x 80 regions are built without instrumentation, because it
-makes a top-level build about three times slower (1,380 s against 412 s for
-the same 4 x 4 calibration build on a loaded machine) and the same modules are
-instrumented in the smaller builds.
+(runs built plain), ``cover_only`` (runs built with the cover points but no
+line coverage) and ``cover_points``. A hole is closed with a new test checked
+by the reference model, never with an exclusion. The 48 x 40 runs carry the
+cover points only, because their build already needs over 4 GB and the same
+modules get their line coverage in the smaller builds, and the truncation
+points can only be hit there. The hierarchical 96 x 4 and 4 x 80 corners
+carry the cover points only as well, because line coverage of a hierarchical
+build has not been tried. The 96 x 80 runs, the 48 x 40 load run of the
+``topenv`` suite and the tmrnet netlist runs are built plain.
 
 The cover points are in ``dv/tb/sgr_cover.sv``. The module ``sgr_cover`` is
 placed in ``tb_top`` and watches the ports of ``sgr_top``, the framer input
@@ -457,26 +640,29 @@ BCR flag in a trigger frame              bcr
 Every frame kind, good (11 bins)         registers, bcr, clear, commands, calibration tests
 Every frame kind with a corrupted        commands, link_errors
 second symbol (11 bins)
-Invalid first symbol, reserved first     link_errors
+Invalid first symbol, reserved first     link_errors, commands, misaligned_syncs
 value, sync with a wrong second symbol
-Lock loss by bad frames and by           link_errors
+Lock loss by bad frames and by           link_errors, misaligned_syncs
 misaligned syncs, relock
 ECR or clear right after a trigger       bcr, clear
 frame
-Internal trigger in the crossings of a   calibration tests in tb_top
+Internal trigger in the crossings of a   internal_frames
 clear or ECR frame
 Every header flag                        burst, queue_full, clear, latency_change,
-                                         exact_8x4_d4_l63, calibration tests
+                                         exact_8x4_d4_l63, truncation_48x40,
+                                         calibration tests
 Slot table full (dropped, no clear)      queue_full, burst
 Event queue full (lost)                  queue_full
-Truncation at 1,024 records              a build of more than 1,024 regions
-Region buffer full of matched entries    queue_full, column_burst
+Truncation at 1,024 records              truncation_48x40
+Region buffer full of matched entries    matched_overflow
 when a record arrives
 Latency 32, MAX_LATENCY, stamp and       exact_hits l32 and l511, stamp_wrap
 epoch wrap at 511
 Latency write accepted, and rejected     latency_change
 while triggers are in flight
-Built lanes 1 to 4, active lanes 1 to 4  lanes_ratio and the four-lane runs
+Built lanes 1 to 4, active lanes 1 to 4  lanes_ratio (lanes_ratio_4x4_3lanes for
+                                         three built lanes), the one-, two- and
+                                         four-lane runs
 Service ratio 0, 1 to 3, 4, 64, other    lanes_ratio, registers
 Triggers in PRBS mode, PRBS mode ending  queue_full
 Reset in mid-traffic, command nibble     reset
@@ -484,8 +670,7 @@ and pixel edge in the first cycle after
 reset
 ======================================== ===================================================
 
-Two tests exist for coverage. ``lanes_ratio`` runs traffic at every active
-lane count of a four-lane build, at service ratios 0, 2, 4, 7 and 64, with the
-full event check. ``commands`` sends a frame of every kind with one bit of its
-second symbol flipped between good triggers on hits, then good no-op and
-global pulse frames, and reads ``CNT_CMD_ERRORS`` after each.
+Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:
+lanes_ratio, commands, internal_frames, misaligned_syncs, matched_overflow,
+relock_selftrig and truncation. They are described under Tests and checked
+against the reference model like every other test.
