@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test test-full elab coverage formal mutants symbols synth gate pnr clean
+.PHONY: all lint lint-full test test-full sweep elab coverage formal mutants symbols synth gate pnr clean
 
 all: lint elab test
 
@@ -61,21 +61,37 @@ elab:
 	    check -assert" < /dev/null; \
 	done
 
-# The full-size runs take over half an hour on two cores, so they have their
-# own target outside CI
+# The regression runs once, the rate point, the full-size runs and the
+# pairwise parameter corners included. make test builds every run with
+# Verilator line coverage of the RTL (testbench lines off,
+# dv/coverage/testbench.vlt) and user coverage of the cover points, and each
+# run writes its own data file into build/coverage/data for make coverage. The
+# 48 x 40 runs listed in dv/coverage/cover_only carry the cover points only,
+# because their build already needs over 4 GB. The runs of
+# dv/coverage/uninstrumented (the 96 x 80 runs, the 48 x 40 topenv load run
+# and the tmrnet netlist runs) are built plain. test-full runs the 96 x 80
+# ones alone, and the rest of the parameter sweep has its own target.
 FULL_RUNS := _96x80$$
+SWEEP_RUNS := top\.sweep_
+CI_RUNS := ^(?!$(SWEEP_RUNS))
 
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) '^(?!.*$(FULL_RUNS))'
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '$(CI_RUNS)'
 
 test-full:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'
 
-# The regression again with every build instrumented, then the merge; fails on
-# missing data, a figure below target or a cover point not hit
+# Every parameter corner of dv/tests/top.runs, the pairwise set of CI included.
+# The 96 x 80 corners need far more time than the others, so SWEEP can
+# narrow the set by a pattern of the run names (for example SWEEP='_(4x4|96x4|4x80)_').
+SWEEP ?= .
+sweep:
+	python3 scripts/run_tests.py --jobs $(JOBS) --build-jobs 2 '^(?=top\..*_m(63|511)$$)(?=.*$(SWEEP))'
+
+# Merges the data files of the last make test and checks them. It fails on a
+# missing or stale file, a figure below target or a cover point not hit.
 coverage:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '^(?!.*$(FULL_RUNS))'
-	python3 scripts/coverage.py
+	python3 scripts/coverage.py '$(CI_RUNS)'
 
 # SymbiYosys proofs of dv/formal/*.sby at small sizes; results in build/formal/summary.md
 formal:
@@ -89,7 +105,7 @@ SYNTH_FLAGS ?=
 synth:
 	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS)
 
-# Runs outside CI: the flat 4 x 4, one-lane netlist from X in Icarus and the
+# Runs outside CI: the 4 x 4, one-lane netlist from X in Icarus and the
 # exact-hit test on it in Verilator
 gate:
 	dv/gate/run

@@ -9,6 +9,9 @@ package sgr_model_pkg;
   localparam int unsigned MIN_LATENCY = 32;
   localparam int unsigned MAX_RECORDS = 1024;
   localparam int CLEAR_CROSSINGS = 16;
+  // A clear decoded in cycle d cancels a pending injection due in cycle
+  // d + CLEAR_INJECT_CUTOFF or later, and one due earlier still fires.
+  localparam longint unsigned CLEAR_INJECT_CUTOFF = 11;
   localparam int unsigned SYNC_FRAMES_TO_LOCK = 32;
   localparam int unsigned BAD_FRAMES_TO_UNLOCK = 8;
   localparam int unsigned N_COUNTERS = 13;
@@ -27,7 +30,11 @@ package sgr_model_pkg;
   localparam int unsigned CNT_CMD_ERRORS = 6;
   localparam int unsigned CNT_LOCK_LOSSES = 7;
   localparam int unsigned CNT_TMR_CORRECTIONS = 8;
+  localparam int unsigned CNT_STROBE_ERRORS = 9;
   localparam int unsigned CNT_LATENCY_REJECTS = 10;
+  localparam int unsigned CNT_REPLY_DROPS = 12;
+  localparam int unsigned REPLY_FIFO_DEPTH = 8;
+  localparam bit [4:0] PIXCFG_DATA_ADDR = 5'h07;
 
   // Margins where only the design's pipeline decides, in crossings. They are
   // signed because they meet crossing counts below zero.
@@ -38,6 +45,27 @@ package sgr_model_pkg;
   localparam int unsigned QUIET_CYCLES = 3000;
   localparam int unsigned FLIGHT_MARGIN = 300;
   localparam int unsigned COUNTER_MARGIN = 60;
+
+  // A read decoded in d meets the reply FIFO in d + 2. A reply leaves the
+  // FIFO less than REPLY_FLIGHT cycles before the receiver has its frame, and
+  // a PIXCFG_DATA reply enters it within PIXCFG_REPLY_CYCLES of its read.
+  localparam longint unsigned REPLY_ENTRY_DELAY = 2;
+  localparam longint unsigned REPLY_FLIGHT = 100;
+  localparam longint unsigned PIXCFG_REPLY_CYCLES = 514;
+
+  // A pixel configuration load decoded in cycle d is in force for edges from
+  // cycle d + LOAD_EDGE_DELAY on, for the hit-OR of a crossing whose next
+  // crossing starts then or later, and for o_inject from d + LOAD_INJECT_DELAY.
+  localparam longint unsigned LOAD_EDGE_DELAY = 9;
+  localparam longint unsigned LOAD_INJECT_DELAY = 12;
+
+  // Internal trigger marks reach the trigger map 8 cycles before the port
+  // cycle of their injection, or 25 cycles after their crossing starts for a
+  // hit-OR mark (26 when an injection mark arrives in the same cycle). A
+  // latency write decoded in d sees the marks that arrived by d + 2.
+  localparam longint unsigned INJECT_MARK_LEAD = 8;
+  localparam longint unsigned SELF_MARK_DELAY = 25;
+  localparam longint unsigned PENDING_DELAY = 2;
 
   // Records of a crossing are built once every ToT in it is final, and the
   // ring keeps them well past the longest latency.
@@ -94,6 +122,8 @@ package sgr_model_pkg;
     int unsigned cmd_errors;
     int unsigned lock_losses;
     int unsigned latency_rejects;
+    bit after_clear;
+    longint unsigned clear_cycle;
   } exp_reply_t;
 
   typedef struct {
@@ -115,6 +145,19 @@ package sgr_model_pkg;
     longint unsigned cycle;
     int unsigned value;
   } latency_change_t;
+
+  // A strobe fault: a strobe in a cycle that does not follow phase 8
+  // (early), or a phase-8 cycle with no strobe after it
+  typedef struct {
+    longint unsigned cycle;
+    bit early;
+  } strobe_fault_t;
+
+  // Start of a run of regular crossings
+  typedef struct {
+    longint unsigned cycle;
+    longint crossing;
+  } timebase_anchor_t;
 
   typedef struct {
     longint unsigned cycle;
@@ -341,6 +384,11 @@ package sgr_model_pkg;
     longint unsigned headers[$];
     longint unsigned upsets[$];
 
+    // Strobe faults are logged once, as the testbench makes them, so a reload
+    // of the epoch keeps the ones from its crossing 0 on.
+    strobe_fault_t strobe_faults[$];
+    timebase_anchor_t anchors[$];
+
     // Expected results
     exp_event_t events[$];
     exp_reply_t replies[$];
@@ -412,7 +460,6 @@ package sgr_model_pkg;
     int record_of_region[];
     longint record_crossing[];
     int unsigned config_pos;
-    bit [15:0] active_mask[];
     bit [1:0] active_group[];
     longint lost_record_crossings[$];
     bit lost_record_sure[$];
@@ -429,7 +476,6 @@ package sgr_model_pkg;
       this.n_lanes = n_lanes;
       this.max_latency = max_latency;
       held = new[regions];
-      active_mask = new[regions];
       active_group = new[regions];
       record_of_region = new[regions];
       record_crossing = new[regions];
@@ -438,12 +484,15 @@ package sgr_model_pkg;
 
     // Start of a reset epoch: the first cycle of crossing 0
     function void reset(longint unsigned crossing0_cycle);
+      strobe_fault_t kept[$];
       this.crossing0_cycle = crossing0_cycle;
       hits.delete();
       frames.delete();
       slip_nibbles.delete();
       headers.delete();
       upsets.delete();
+      foreach (strobe_faults[n]) if (strobe_faults[n].cycle > crossing0_cycle) kept.push_back(strobe_faults[n]);
+      strobe_faults = kept;
       restart();
     endfunction
 
@@ -454,6 +503,7 @@ package sgr_model_pkg;
       injections.delete();
       self_triggers.delete();
       errors.delete();
+      build_timebase();
       lock_cycles.delete();
       unlock_cycles.delete();
       lost_cycles.delete();
@@ -526,10 +576,7 @@ package sgr_model_pkg;
       foreach (held[r]) held[r].delete();
       foreach (record_crossing[r]) record_crossing[r] = -1;
       config_pos = 0;
-      foreach (active_mask[r]) begin
-        active_mask[r] = 0;
-        active_group[r] = 0;
-      end
+      foreach (active_group[r]) active_group[r] = 0;
       lost_record_crossings.delete();
       lost_record_sure.delete();
       hits_triggered = 0;
@@ -537,12 +584,32 @@ package sgr_model_pkg;
 
     // ==== Stimulus ====
 
+    // Crossings are nine cycles long from crossing 0, and an early strobe
+    // starts a new crossing at once and a new rhythm with it.
+    function void build_timebase();
+      timebase_anchor_t anchor;
+      anchors.delete();
+      anchor.cycle = crossing0_cycle;
+      anchor.crossing = 0;
+      anchors.push_back(anchor);
+      foreach (strobe_faults[n]) begin
+        if (!strobe_faults[n].early) continue;
+        anchor.crossing = crossing_of(strobe_faults[n].cycle - 1) + 1;
+        anchor.cycle = strobe_faults[n].cycle;
+        anchors.push_back(anchor);
+      end
+    endfunction
+
     function longint unsigned cycle_of(longint crossing);
+      for (int n = anchors.size() - 1; n > 0; n--)
+        if (anchors[n].crossing <= crossing) return longint'(anchors[n].cycle) + (crossing - anchors[n].crossing) * PHASES;
       return longint'(crossing0_cycle) + crossing * PHASES;
     endfunction
 
     function longint crossing_of(longint unsigned cycle);
       longint delta = longint'(cycle) - longint'(crossing0_cycle);
+      for (int n = anchors.size() - 1; n > 0; n--)
+        if (anchors[n].cycle <= cycle) return anchors[n].crossing + longint'(cycle - anchors[n].cycle) / PHASES;
       if (delta < 0) return -1 - ((-delta - 1) / PHASES);
       return delta / PHASES;
     endfunction
@@ -577,6 +644,19 @@ package sgr_model_pkg;
     // A flip deposited into one copy of a TMR register
     function void add_upset(longint unsigned cycle);
       upsets.push_back(cycle);
+    endfunction
+
+    // Each fault counts one strobe error. An early strobe also moves every
+    // later crossing, so the timebase is rebuilt. The regions see the crossing
+    // of an early strobe start at its nominal time, so an edge within a
+    // crossing of it, or a pulse that ends there, is kept out of the tests.
+    function void add_strobe_fault(longint unsigned cycle, bit early);
+      strobe_fault_t fault;
+      if (cycle <= crossing0_cycle) return;
+      fault.cycle = cycle;
+      fault.early = early;
+      strobe_faults.push_back(fault);
+      build_timebase();
     endfunction
 
     // ==== Runs ====
@@ -720,7 +800,8 @@ package sgr_model_pkg;
           if (frame_crossing > limit) return;
           nibble.value = (i < 2) ? frames[frame_pos].first[7-4*i-:4] : frames[frame_pos].second[7-4*(i-2)-:4];
           nibble.crossing = frame_crossing;
-          nibble.cycle = frames[frame_pos].decode_cycle - 1 - PHASES * (3 - i);
+          nibble.cycle = cycle_of(frame_crossing) + (frames[frame_pos].decode_cycle - 1 -
+                                                     cycle_of(longint'(frames[frame_pos].crossing) + 3));
           next_frame_nibble();
         end
         step_nibble(nibble);
@@ -874,7 +955,7 @@ package sgr_model_pkg;
       v_hi = clear.v_hi;
 
       // pending injection and later internal triggers are cancelled
-      if (injection_pending && injection_fire_cycle > decode) begin
+      if (injection_pending && injection_fire_cycle >= decode + CLEAR_INJECT_CUTOFF) begin
         injection_pending = 0;
         void'(injections.pop_back());
       end
@@ -952,7 +1033,7 @@ package sgr_model_pkg;
       injections.push_back(shot);
       injection_pending = 1;
       injection_fire_cycle = shot.cycle;
-      if (shot.autotrig) mark_internal(shot.crossing, shot.cycle);
+      if (shot.autotrig) mark_internal(shot.crossing, shot.cycle - INJECT_MARK_LEAD);
     endfunction
 
     function void global_pulse(bit [4:0] targets, longint unsigned decode);
@@ -1050,27 +1131,32 @@ package sgr_model_pkg;
       change.value = value;
       latencies.push_back(change);
       regs[1] = 16'(value);
+      retime_marks(decode);
       if (v - V_MARGIN > v_lo) v_lo = v - V_MARGIN;
       if (v + V_MARGIN > v_hi) v_hi = v + V_MARGIN;
       if (v_lo > v_hi) v_hi = v_lo;
     endfunction
 
-    // A latency write is surely rejected when the last event's header leaves
-    // long after it or an internal trigger is pending, and surely taken when
-    // every earlier trigger and header is long past. Headers arrive in order,
-    // so the last event decides.
+    // A latency write is surely rejected while an internal trigger is pending
+    // or when the last event's header leaves long after it, and surely taken
+    // when every earlier trigger and header is long past. Headers arrive in
+    // order, so the last event decides.
+    // Marks that arrive after an accepted write trigger with the new latency
+    function void retime_marks(longint unsigned decode);
+      internal_trigger_t later[$];
+      for (int n = trigger_map.size() - 1; n >= 0; n--) begin
+        if (trigger_map[n].marked_cycle <= decode) continue;
+        later.push_back(trigger_map[n]);
+        trigger_map.delete(n);
+      end
+      foreach (later[n]) mark_internal(later[n].s, later[n].marked_cycle);
+    endfunction
+
     function bit in_flight(longint unsigned decode);
       int last = int'(events.size()) - 1;
       longint unsigned header;
-      bit [15:0] ctrl;
-      if (trigger_map.size() != 0) return 1;
-      if (injection_pending && injection_fire_cycle >= decode && injections[injections.size()-1].autotrig) begin
-        errors.push_back($sformatf("latency write at cycle %0d with an injection auto-trigger to come", decode));
-        return 1;
-      end
-      ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), decode);
-      if (ctrl[4])
-        errors.push_back($sformatf("latency write at cycle %0d with the self-trigger enabled", decode));
+      foreach (trigger_map[n]) if (trigger_map[n].marked_cycle <= decode + PENDING_DELAY) return 1;
+      if (selftrig_pending(decode)) return 1;
       if (last < 0) return 0;
       header = (last < headers.size()) ? headers[last] : NEVER;
       if (header == NEVER || header > decode + FLIGHT_MARGIN) return 1;
@@ -1078,6 +1164,43 @@ package sgr_model_pkg;
         errors.push_back($sformatf("latency write at cycle %0d with event %0d possibly in flight", decode, last));
         return 1;
       end
+      return 0;
+    endfunction
+
+    function longint unsigned self_mark_cycle(longint c);
+      longint unsigned at = cycle_of(c) + SELF_MARK_DELAY;
+      foreach (injections[n]) if (injections[n].autotrig && injections[n].cycle - INJECT_MARK_LEAD == at) return at + 1;
+      return at;
+    endfunction
+
+    // Hit-OR marks of the crossings whose records are not built yet
+    function bit selftrig_pending(longint unsigned decode);
+      longint c = built_crossing + 1;
+      bit [3:0] hit_or = 0;
+      for (int unsigned n = hit_pos; n <= hits.size(); n++) begin
+        bit next = n == hits.size() || longint'(hits[n].crossing) != c;
+        if (next && hit_or != 0) begin
+          bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle_of(c));
+          bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
+          if (ctrl[4] && table_bits[hit_or] && self_mark_cycle(c) <= decode + PENDING_DELAY) return 1;
+        end
+        if (n == hits.size() || cycle_of(longint'(hits[n].crossing)) > decode) break;
+        if (next) begin
+          c = longint'(hits[n].crossing);
+          hit_or = 0;
+        end
+        begin
+          int unsigned region = hits[n].col * region_rows + hits[n].row;
+          region_config_t at_edge = configs[config_in_force(hits[n].cycle)].regions[region];
+          region_config_t at_line = configs[config_in_force(cycle_of(c + 1))].regions[region];
+          if (!at_edge.mask[hits[n].pixel]) hit_or[at_line.group] = 1'b1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function int unsigned config_index_at(longint unsigned cycle);
+      for (int n = configs.size() - 1; n > 0; n--) if (configs[n].cycle <= cycle) return n;
       return 0;
     endfunction
 
@@ -1217,15 +1340,37 @@ package sgr_model_pkg;
 
     // ==== Region buffers ====
 
-    // Masks and hit-OR groups in force at the given cycle, which only moves forward
+    // Active configuration at the regions in a port cycle
+    function int unsigned config_in_force(longint unsigned cycle);
+      return (cycle >= LOAD_EDGE_DELAY) ? config_index_at(cycle - LOAD_EDGE_DELAY) : 0;
+    endfunction
+
+    // Hit-OR groups in force at the given cycle, which only moves forward
     function void config_at(longint unsigned cycle);
-      while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle <= cycle) begin
+      while (config_pos + 1 < configs.size() && configs[config_pos+1].cycle + LOAD_EDGE_DELAY <= cycle) begin
         config_pos++;
-        foreach (active_mask[r]) begin
-          active_mask[r] = configs[config_pos].regions[r].mask;
-          active_group[r] = configs[config_pos].regions[r].group;
-        end
+        foreach (active_group[r]) active_group[r] = configs[config_pos].regions[r].group;
       end
+    endfunction
+
+    // Around an early strobe in cycle s the regions keep the old rhythm, so
+    // an edge from the crossing that it cuts short up to s + 8, or a pulse
+    // high in s, may be recorded wrong. A pulse is high in s when its ToT
+    // counts s, which is the phase-0 cycle after those from its edge to s.
+    // A saturated pulse can last past its count unseen, so tests keep the
+    // front end quiet around an early strobe.
+    function void early_strobe_hit(tb_hit_t hit, longint unsigned strobe);
+      longint first = crossing_of(hit.cycle);
+      longint starts;
+      if (hit.cycle + PHASES >= strobe && hit.cycle < strobe + PHASES) begin
+        errors.push_back($sformatf("edge in cycle %0d within a crossing of the early strobe of cycle %0d", hit.cycle,
+                                   strobe));
+        return;
+      end
+      if (hit.cycle > strobe) return;
+      starts = crossing_of(strobe - 1) - first + ((cycle_of(first) == hit.cycle) ? 1 : 0);
+      if (longint'(hit.tot) > starts)
+        errors.push_back($sformatf("pulse from cycle %0d may be high in the early strobe's cycle %0d", hit.cycle, strobe));
     endfunction
 
     // Records of every crossing up to last, from the hits in order, each
@@ -1250,8 +1395,8 @@ package sgr_model_pkg;
                                        hit.crossing));
             continue;
           end
-          config_at(hit.cycle);
-          if (active_mask[region][hit.pixel]) continue;
+          foreach (strobe_faults[n]) if (strobe_faults[n].early) early_strobe_hit(hit, strobe_faults[n].cycle);
+          if (configs[config_in_force(hit.cycle)].regions[region].mask[hit.pixel]) continue;
           if (record_crossing[region] != c) begin
             ring_record_t entry;
             entry.rec.col = hit.col;
@@ -1287,7 +1432,7 @@ package sgr_model_pkg;
           bit [15:0] table_bits = value_at(selftrig_changes, 16'h0000, cycle_of(c));
           if (ctrl[4] && table_bits[hit_or]) begin
             self_triggers.push_back(c);
-            mark_internal(c, cycle_of(c + 1));
+            mark_internal(c, self_mark_cycle(c));
           end
         end
       end
@@ -1401,6 +1546,14 @@ package sgr_model_pkg;
 
     function void settle_replies();
       foreach (replies[n]) begin
+        replies[n].after_clear = 0;
+        replies[n].clear_cycle = 0;
+        foreach (counter_clears[c]) begin
+          if (counter_clears[c] < replies[n].decode_cycle) begin
+            replies[n].after_clear = 1;
+            replies[n].clear_cycle = counter_clears[c];
+          end
+        end
         if (replies[n].addr < 16) continue;
         counters_at(replies[n].decode_cycle, replies[n].cmd_errors, replies[n].lock_losses,
                     replies[n].latency_rejects);
@@ -1461,6 +1614,14 @@ package sgr_model_pkg;
           counter_lo[CNT_TMR_CORRECTIONS]++;
         counter_hi[CNT_TMR_CORRECTIONS]++;
       end
+      foreach (strobe_faults[n]) begin
+        longint unsigned at = strobe_faults[n].cycle;
+        if (at >= cycle) continue;
+        if (was_cleared && at + COUNTER_MARGIN < cleared) continue;
+        if (at + COUNTER_MARGIN < cycle && (!was_cleared || at > cleared + COUNTER_MARGIN))
+          counter_lo[CNT_STROBE_ERRORS]++;
+        counter_hi[CNT_STROBE_ERRORS]++;
+      end
       counter_lo[CNT_CMD_ERRORS] = cmd_errors;
       counter_hi[CNT_CMD_ERRORS] = cmd_errors;
       counter_lo[CNT_LOCK_LOSSES] = lock_losses;
@@ -1475,11 +1636,122 @@ package sgr_model_pkg;
 
     // Enabled injection pixels of a region at a cycle, as o_inject must show them
     function bit [15:0] inject_enable_at(longint unsigned cycle, int unsigned col, int unsigned row);
-      int unsigned epoch = 0;
-      foreach (configs[n]) if (configs[n].cycle <= cycle) epoch = n;
+      int unsigned epoch = (cycle >= LOAD_INJECT_DELAY) ? config_index_at(cycle - LOAD_INJECT_DELAY) : 0;
       return configs[epoch].regions[col*region_rows+row].inject_enable;
     endfunction
 
   endclass
+
+  // ==== Reply FIFO ====
+
+  // A read finds the reply FIFO full when eight earlier replies are held two
+  // cycles after its decode. The arrival of each reply bounds when it left,
+  // so each read is kept, dropped or either. Reads are taken in order, each
+  // against the outcome seen for the earlier ones, and a read that may go
+  // either way takes the outcome that the stream shows. Read n gets match[n],
+  // the index of its reply in got, or -1 when it was dropped. The first
+  // disagreement goes to mismatch, a case outside the model's bounds to
+  // model_error, and open counts the reads that could go either way.
+  function automatic void settle_reply_drops(inout exp_reply_t want[$], input tb_service_t got[$], output int match[$],
+                                             output string mismatch, output longint unsigned mismatch_cycle,
+                                             output string model_error, output int unsigned open);
+    longint unsigned arrival[$];
+    int pixcfg_got[$];
+    int next_got = 0;
+    int next_pixcfg = 0;
+    mismatch = "";
+    model_error = "";
+    mismatch_cycle = 0;
+    open = 0;
+    match.delete();
+    foreach (got[g]) if (got[g].is_reply && got[g].addr == PIXCFG_DATA_ADDR) pixcfg_got.push_back(g);
+
+    foreach (want[n]) begin
+      int unsigned lower = 0;
+      int unsigned upper = 0;
+      int unsigned window = 0;
+      bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
+      longint unsigned check = want[n].decode_cycle + REPLY_ENTRY_DELAY;
+      for (int j = 0; j < n; j++) begin
+        longint unsigned entry = want[j].decode_cycle + ((want[j].addr == PIXCFG_DATA_ADDR) ? PIXCFG_REPLY_CYCLES : 0);
+        if (match[j] < 0 || arrival[j] < check) continue;
+        upper++;
+        if (entry < want[n].decode_cycle && arrival[j] > check + REPLY_FLIGHT) lower++;
+      end
+
+      // A PIXCFG_DATA reply meets the FIFO when its shifts end, and these
+      // replies come in their own order.
+      if (pixcfg) begin
+        foreach (want[j]) begin
+          if (j == n || (j < n && match[j] < 0)) continue;
+          if (want[j].decode_cycle < check + PIXCFG_REPLY_CYCLES && (j > n || arrival[j] >= check)) window++;
+        end
+        if (window >= REPLY_FIFO_DEPTH && model_error == "")
+          model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may fill",
+                                  want[n].decode_cycle);
+        if (next_pixcfg < pixcfg_got.size()) begin
+          match.push_back(pixcfg_got[next_pixcfg]);
+          arrival.push_back(got[pixcfg_got[next_pixcfg]].cycle);
+          next_pixcfg++;
+        end else begin
+          match.push_back(-1);
+          arrival.push_back(0);
+          if (mismatch == "") begin
+            mismatch = $sformatf("reply to the PIXCFG_DATA read decoded in cycle %0d expected, none received",
+                                 want[n].decode_cycle);
+            mismatch_cycle = want[n].decode_cycle;
+          end
+        end
+        continue;
+      end
+
+      while (next_got < got.size() && (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR)) next_got++;
+      if (lower < REPLY_FIFO_DEPTH && upper >= REPLY_FIFO_DEPTH) open++;
+      if (lower >= REPLY_FIFO_DEPTH) begin
+        match.push_back(-1);
+        arrival.push_back(0);
+      end else if (next_got < got.size() && got[next_got].addr == want[n].addr) begin
+        match.push_back(next_got);
+        arrival.push_back(got[next_got].cycle);
+        next_got++;
+      end else begin
+        match.push_back(-1);
+        arrival.push_back(0);
+        if (upper < REPLY_FIFO_DEPTH && mismatch == "") begin
+          mismatch = $sformatf("reply to the read of 0x%02h decoded in cycle %0d expected (at most %0d replies held), %s",
+                               want[n].addr, want[n].decode_cycle, upper,
+                               (next_got < got.size()) ? $sformatf("next reply from 0x%02h", got[next_got].addr) :
+                                                         "no more replies received");
+          mismatch_cycle = (next_got < got.size()) ? got[next_got].cycle : want[n].decode_cycle;
+        end
+      end
+    end
+    for (; next_got < got.size(); next_got++) begin
+      if (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR) continue;
+      if (mismatch == "") begin
+        mismatch = $sformatf("reply from 0x%02h in cycle %0d matches no read, or its read found the FIFO full",
+                             got[next_got].addr, got[next_got].cycle);
+        mismatch_cycle = got[next_got].cycle;
+      end
+    end
+    if (next_pixcfg < pixcfg_got.size() && mismatch == "") begin
+      mismatch = $sformatf("%0d PIXCFG_DATA replies received for %0d reads", pixcfg_got.size(), next_pixcfg);
+      mismatch_cycle = got[pixcfg_got[next_pixcfg]].cycle;
+    end
+
+    // CNT_REPLY_DROPS counts the dropped reads, within the counter margin of each read
+    foreach (want[n]) begin
+      if (want[n].addr != 5'(16 + CNT_REPLY_DROPS)) continue;
+      for (int j = 0; j < n; j++) begin
+        longint unsigned at = want[j].decode_cycle;
+        if (match[j] >= 0 || at >= want[n].decode_cycle) continue;
+        if (want[n].after_clear && at + COUNTER_MARGIN < want[n].clear_cycle) continue;
+        if (at + COUNTER_MARGIN < want[n].decode_cycle &&
+            (!want[n].after_clear || at > want[n].clear_cycle + COUNTER_MARGIN))
+          want[n].lo++;
+        want[n].hi++;
+      end
+    end
+  endfunction
 
 endpackage

@@ -1,9 +1,11 @@
 # Event builder at 16 columns (two merge groups). At the full 96 columns it
-# synthesizes to about 184,000 cells, past what the layout machines can route.
+# synthesizes to about 50,000 cells in make synth, more than we lay out whole.
 export DESIGN_NAME = sgr_event_builder
 export DESIGN_NICKNAME = event_builder
 export VERILOG_TOP_PARAMS = REGION_COLS 16
 
 include $(dir $(DESIGN_CONFIG))../common.mk
 
-export CORE_UTILIZATION = 45
+# The 16 column ports make 3,247 pins, so the die is sized for its pin
+# perimeter (about 312 um at two tracks a pin) rather than for its cells.
+export CORE_UTILIZATION = 25
