@@ -406,7 +406,9 @@ starts in cycle ``d + 145``. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
-records than its header says. Slots are all returned when the clear ends,
+records than its header says. Its data words stop at its last full word, so
+its last record can be incomplete and no zero fill follows it. A receiver
+closes such an event at the next header. Slots are all returned when the clear ends,
 ``V`` is set as above, and triggers whose selected crossing is older become
 incomplete events. Overflow history and internal trigger map are emptied.
 
