@@ -213,9 +213,12 @@ region change and the latency budget gave no case. These did.
      - The RTL already clears every column slot pointer and the builder's
        next-slot pointer whole, wrap bit included. The architecture document
        now states it.
-     - Top-level ``clear_4x4`` (two clears under traffic). It passes. A clear
-       placed after the 40th data event, with a column two slots ahead of the
-       builder, is not a separate run yet.
+     - Top-level ``clear_4x4`` (two clears under traffic) and
+       ``clear_ahead_4x4`` (a clear after the 58th data event, with the last
+       column two slots past the builder across the ring wrap). Both pass.
+       ``clear_ahead_4x4`` first failed on a different fault: the encoder's
+       zero fill after an event cut by the clear read as a record. A cut event
+       now ends at its last full word.
    * - The specification says a clear cancels a pending injection and starts
        within two cycles of its decode, but gives no exact cut-off. An
        injection that falls six cycles after the clear's decode still fires,

@@ -233,8 +233,9 @@ driven every ``N`` cycles. The full-size runs set all three, with cycle limits
 of 30,000 (column_burst), 50,000 (empty_latency) and 60,000 (rate) and a stall
 limit of 5,000 cycles.
 
-Two runs fail on the design as it stands and are listed with their reasons in
-``dv/known_failures``: ``clear_ahead_4x4`` and ``exact_96x4_d16_1lane_m511``.
+A run that fails on the design as it stands is listed with its reason in
+``dv/known_failures``, and the runner then reports it without failing the
+regression. The list is empty at present.
 
 ================ ==============================================================================
 Test             What it checks

@@ -51,94 +51,103 @@ design review in `doc/design_review.rst`. Software sees the registers through
 The test command is
 
 ```
-make lint elab test formal mutants
+make lint elab test formal mutants coverage
 ```
 
 | Target | What it does | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` on the small shipped builds (up to 96 x 4 and 4 x 80) and slang on every shipped build | yes |
 | `make elab` | Yosys reads the builds and fails on a latch, a combinational loop, an undriven or a multiply driven net | yes |
-| `make test` | every unit and top-level testbench listed in `dv/unit/*/runs` and `dv/tests/top.runs` on fixed seeds, the 48 x 40 rate point included, except the 96 x 80 runs | yes |
+| `make test` | every unit and top-level run of `dv/unit/*/runs` and `dv/tests/top.runs` on fixed seeds, the 48 x 40 rate point, the 96 x 80 runs and the pairwise parameter corners included, instrumented for coverage except the runs listed in `dv/coverage/cover_only` and `dv/coverage/uninstrumented` | yes |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (see `dv/formal/README.md`) | yes |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test | yes |
-| `make test-full` | the three top-level runs at 96 x 80 regions and four lanes | no |
-| `make coverage` | the regression again with coverage instrumentation, then the merge and the checks of `dv/coverage` | no |
+| `make coverage` | merges the coverage data that the last `make test` wrote and checks it against the lists of `dv/coverage` | yes |
+| `make test-full` | the 96 x 80 runs alone | no |
+| `make sweep` | every parameter corner of `dv/tests/top.runs`, the pairwise set of CI and the other minimum and maximum combinations with two and three lanes (`SWEEP=pattern` narrows it) | no |
 | `make lint-full` | Verilator `-Wall` on the 48 x 40 and 96 x 80 builds | no |
 | `make synth` | ASAP7 synthesis of every unique block at full size and OpenSTA at the slow corner | no |
-| `make gate` | the synthesized 4 x 4, one-lane netlist from X in Icarus, and the exact-hit test on it | no |
+| `make gate` | the synthesized 4 x 4, one-lane netlist from X in Icarus, and the exact-hit test on it in Verilator | no |
 | `make pnr` | the OpenROAD flow on ASAP7 (see `syn/pnr`) | no |
 
 `.ci/run` installs what is missing and runs the test command. The tools are
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices,
-Python 3 and GNU make. Yosys with `read_slang`, SymbiYosys and yices are not
-Debian packages, so `.ci/run` stops with a message where they are missing
-rather than installing them. The upset test and `make synth` read the ASAP7
-cells of the installed OpenROAD flow through `FLOW_HOME`.
+bitwuzla and btormc, Python 3 and GNU make. Yosys with `read_slang`,
+SymbiYosys and its solvers are not Debian packages, so `.ci/run` stops with a
+message where they are missing rather than installing them. The upset test and
+`make synth` read the ASAP7 cells of the installed flow through `FLOW_HOME`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target (run) |
 |---|---|---|---|
 | Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
-| Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test-full` (`top.empty_latency_96x80`) |
+| Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test` (`top.empty_latency_96x80`) |
 | Rate point at 48 x 40 regions, one lane, 0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 74,655 of 74,658 hits read out (99.996%), no trigger dropped, lost or incomplete; the 3 missing hits were lost to a full region buffer and their event carries the overflow flag; lane payload use 72% | `make test` (`top.rate_48x40`) |
-| Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits read out (99.990%), no trigger dropped, lost or incomplete; the 3 missing hits were lost to a full region buffer and flagged; every event as the model predicts | `make test-full` (`top.rate_96x80`) |
+| Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits read out (99.990%), no trigger dropped, lost or incomplete; the 3 missing hits were lost to a full region buffer and flagged | `make test` (`top.rate_96x80`) |
+| Column-heavy burst at 96 x 80: one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,828 records as predicted, 34 events with the overflow flag and 10 dropped where the slot table can be full, as the model allows | `make test` (`top.column_burst_96x80`) |
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.8 with event padding) | `make test` (`encoder.smooth`) |
-| Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,099 ps (`sgr_column`), +1,140 ps on the paths between units | `make synth` |
-| Whole-chip estimate | none | 94.0 M cells, 16.3 M flops, 13.1 mm2 of cell area | `make synth` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 11 of 11 tasks pass (depths in `dv/formal/README.md`), 93 s on two cores | `make formal` |
+| Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
+| Line and branch coverage of `rtl/` over the regression | at least 90% of each | COVERAGE_FIGURES | `make coverage` |
+| Cover points of the test plan | every one hit | COVER_POINTS | `make coverage` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 11 of 11 tasks pass: region buffer, column, trigger control (slot ring, queue order, V window), event builder and decoder by k-induction, the trigger control's other assertions bounded at 10 cycles, lock loss reached by a cover; 174 s on two jobs | `make formal` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived as equivalent | `make mutants` |
-| CI on two cores | at most 120 minutes | about 60 minutes with two jobs: lint and elab 6.5, test 44.5 (the rate point alone 15), formal 1.5 and mutants 7.5, measured with `taskset` on two cores of the 8-core machine while other jobs ran on the rest | `.ci/run` |
+| Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,103 ps (`sgr_column`), +1,160 ps on the paths between units | `make synth` |
+| Whole-chip estimate | none | 93.9 M cells, 16.3 M flops, 13.07 mm2 of cell area | `make synth` |
+| CI on two cores | at most 120 minutes, aim half an hour | CI_FIGURE | `.ci/run` |
 
-`make synth` (13 minutes with two jobs on the 8-core machine) gives these
+`make synth` (7 minutes with two jobs on the 8-core machine) gives these
 blocks at full size, on the ASAP7 RVT cells at the slow corner.
 
 | Block | Cells | Flops | Area (um2) | Worst slack (ps) |
 |---|---:|---:|---:|---:|
 | sgr_region | 11,856 | 2,069 | 1,650.9 | +1,506 |
-| sgr_column (80 rows, regions kept as instances) | 29,233 | 3,896 | 3,916.8 | +1,099 |
+| sgr_column (80 rows, regions kept as instances) | 28,518 | 3,896 | 3,864.6 | +1,103 |
+| sgr_matrix (fan-out and sums, columns kept as instances) | 3,434 | 427 | 529.2 | +1,144 |
 | sgr_ttc | 41,960 | 6,479 | 5,793.1 | +1,314 |
-| sgr_event_builder (96 columns) | 49,672 | 7,612 | 7,183.2 | +1,404 |
-| sgr_hit_encoder | 9,686 | 1,323 | 1,293.8 | +1,821 |
-| sgr_framer (4 lanes) | 9,843 | 2,134 | 1,537.8 | +1,933 |
+| sgr_event_builder (96 columns) | 40,897 | 5,524 | 5,795.8 | +1,353 |
+| sgr_hit_encoder | 9,653 | 1,323 | 1,291.6 | +1,840 |
+| sgr_framer (4 lanes) | 9,725 | 2,134 | 1,531.7 | +1,974 |
 | sgr_config | 3,077 | 507 | 437.6 | +1,305 |
 | sgr_cmd_decoder | 1,113 | 243 | 171.9 | +1,382 |
+| sgr_inject | 439 | 64 | 59.7 | +1,877 |
+| sgr_timing | 229 | 39 | 31.0 | +1,360 |
 
-The layout runs of `make pnr` that finished, each run on its own with one
-core, at 2.78 ns with slow (WC) and fast (BC) corners:
+The layout runs of `make pnr` that finished, at 2.78 ns with slow (WC) and
+fast (BC) corners. The periphery is far past 40,000 cells, so every unit runs
+on its own, and the event builder runs at 16 columns. Minutes are the sum of
+the flow's step times on a shared machine.
 
-| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Minutes | Result |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| timing | 302 | 37 | 1640.7 | 9.1 | 1805.9 | 4.5 | 0 | 5 | pass |
-| inject | 712 | 78 | 1327.4 | 4.9 | 1667.6 | 1.7 | 0 | 5 | pass |
-| cmd_decoder | 1,720 | 214 | 1364.2 | 25.1 | 1691.9 | 8.1 | 0 | 14 | pass |
-| config (full size) | 4,155 | 517 | 1310.0 | 20.7 | 1668.1 | 4.8 | 0 | 44 | pass |
-| column_tally (80 rows) | 985 | 133 | 1370.3 | 4.3 | 1684.1 | 4.0 | 0 | 5 | pass |
-| column_arbiter (80 rows) | 1,342 | 146 | 933.5 | 8.4 | 1028.2 | -0.2 | 0 | 8 | fails hold at BC |
-
-The periphery is far past 40,000 cells, so every unit runs on its own, and the
-event builder runs at 16 columns. The region, the 4 x 8 slice, the trigger
-control, the hit encoder, the framer and the event builder have not finished a
-layout (see known issues).
+| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Minutes | Cores | Result |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| timing | 302 | 37 | 1640.7 | 9.1 | 1805.9 | 4.5 | 0 | 5 | 1 | pass |
+| inject | 712 | 78 | 1327.4 | 4.9 | 1667.6 | 1.7 | 0 | 5 | 1 | pass |
+| cmd_decoder | 1,720 | 214 | 1364.2 | 25.1 | 1691.9 | 8.1 | 0 | 14 | 1 | pass |
+| config (full size) | 4,155 | 517 | 1310.0 | 20.7 | 1668.1 | 4.8 | 0 | 44 | 1 | pass |
+| column_tally (80 rows) | 985 | 133 | 1370.3 | 4.3 | 1684.1 | 4.0 | 0 | 5 | 1 | pass |
+| column_arbiter (80 rows) | 1,349 | 147 | 933.1 | 10.7 | 1027.9 | 0.3 | 0 | 13 | 2 | pass |
+| hit_encoder | 12,765 | 1,549 | 829.6 | 73.2 | 984.2 | 19.9 | 0 | 97 | 2 | pass |
+| region (routed to M7, before the macro power grid) | 13,744 | 1,813 | 813.2 | 79.8 | 1405.4 | 23.8 | 0 | 108 | 4 | pass |
+LAYOUT_ROWS
+The timing, inject, cmd_decoder, config and column_tally runs are from the
+RTL before the region rework and the merge change, and were not repeated.
 
 ## Known issues
 
 Each line is a check that is not met, not run or not built, with its reason.
 
-- `top.column_burst_96x80` fails: the runner stopped it at its one-hour limit with no result (it is in `dv/known_failures`). The full-size design simulates at about 35 cycles a second, so it is not yet known whether the run is only slow or the readout stalls under the column-heavy burst. The column-heavy case is covered at unit level by the column test of full regions behind a slow FIFO, which passes.
-- CI takes about an hour on two cores (see Measured results), twice the half hour it aims at.
-- The three 96 x 80 runs (`top.rate_96x80`, `top.empty_latency_96x80`, `top.column_burst_96x80`) run from `make test-full`, not in CI, because each takes about 16 minutes after a 150 s build (`rate_96x80` 965 s, `empty_latency_96x80` 980 s on the 8-core machine), and `column_burst_96x80` was stopped by the runner's one-hour limit. Together they would take the two-core CI past its 120-minute limit.
-- `make coverage` is built but has not been run over the whole regression. An instrumented top-level build takes about three times as long as a plain one, and the one attempt on the loaded development machine did not finish. Over the 62 unit runs it measured 98.3% of lines and 99.7% of branches. The 103 cover points of `dv/coverage/cover_points` have not been checked, so the target is not in CI yet.
-- Verilator `-Wall` at 96 x 80 (`make lint-full`) needs more than 19.5 GB and was stopped there, on a machine of 24 GB. At 48 x 40 it is clean (749 s, 9.7 GB), after it found a fill literal in a top-level reset assertion that was over its replication limit, which is fixed. slang reads every build whole, and CI's Verilator lint covers the 96 x 4 and 4 x 80 builds.
-- Layout is incomplete. The region's detailed route was killed when the machine ran out of memory after 65 minutes, and its restart was stopped unfinished, so the region macro and the 4 x 8 slice have no result. The trigger control, hit encoder, framer and event builder runs were not finished. The column arbiter misses hold by 0.24 ps at the fast corner after one attempt. `make pnr` has never run end to end as one target.
-- `make gate` ran its reset check on the released RTL: the flat 4 x 4 netlist (293,000 cells) started from X in Icarus leaves reset with no unknown output in 3,000 cycles. The exact-hit test on the netlist was still building in Verilator after 24 minutes, so it has no result.
-- Two ports are driven later in their parent than their own synthesis run assumes (`sgr_event_builder` `o_item_valid`, 356 ps against 310 ps, and `sgr_framer` `o_word_ready`, 190 ps against 180 ps). The paths between units are timed at the top through the units' timing models and have +1,140 ps, so the block figures for those two ports are slightly optimistic.
-- The formal proofs are bounded except the decoder's and the trigger control's slot ring (k-induction). A data event of the trigger control needs 33 crossings, beyond the bounded depth, so its slot properties rest on the induction proof. Lock loss is not reached by a formal cover. The column proof uses stand-in regions and the column and builder harnesses assume a clear of at least 24 cycles (`dv/formal/README.md` lists every assumption).
-- Mutants M21 and M10 are waived as equivalent. M21 is an extra generate iteration that indexes past both packed lane arrays. M10 sets the ToT pointer valid bits after a reset or clear, and the writes they enable land only on entries in which the pixel did not fire. M10 is equivalent by that reasoning and was not proved with eqy or mcy.
-- The specification does not give the exact cut-off between a clear and a pending injection. An injection that falls a few cycles after the clear's decode still fires, because its strobe has already left the injection unit.
-- While a merge group holds a record in its park register, a column of that group with more records of the current slot is popped only every other cycle. The merge then falls below one record per cycle until the park register empties. The rate point still reads out every record.
-- The region buffer rework costs simulation time: an idle region takes up to twice as long to simulate as before it.
-- The reference model expects `CNT_REPLY_DROPS` and `CNT_STROBE_ERRORS` to stay at zero, so the monitoring test checks its reply drops with its own count. A latency write while the self-trigger is on or near a pending injection stops the model instead of being predicted, and the model applies masks at the hit's cycle with no bound near a configuration load, so tests keep clear of both.
-- No top-level test runs a clear during PRBS mode, or a clear after the 40th data event with a column two slots ahead of the builder. No top-level build has three lanes.
+- The top-level `drain()` waits for the events and replies that the model expects and does not stop on a model error, so a run that meets a model limit ends at its cycle limit instead of naming the limit. The 96 x 4, one-lane parameter corner (`top.exact_96x4_d16_1lane_m511`) first ran with the cluster rate of the four-lane runs, about 0.56 triggers a crossing, which one lane cannot carry. Its event queue filled, triggers were lost and replies dropped as the specification says, and the model, which does not predict lost triggers, waited until the time-out. The run now uses the cluster rate of the other one-lane corner. The model does not predict triggers lost to a full event queue outside PRBS mode.
+- CI takes CI_TWO_CORE on two cores, under its 120-minute limit but well past the half hour it aims at. The 48 x 40 rate point and the 96 x 80 runs alone take about an hour of CPU time.
+- `make gate` has no passing exact-hit test on the netlist. The netlist built with the units, the column and the region as modules of their own ran the 4 x 4 exact-hit test to its end and missed one record. The cause is the simulation, not the netlist: Verilator models the ASAP7 flop cell's UDP with a blocking update, so where its scheduling orders two flops wrongly, two register stages act as one (a three-flop chain of the PDK cell is wrong on 282 of 300 cycles in Verilator and right in Icarus). The gate test now gives Verilator a nonblocking model of that one flop cell and fails on any other sequential cell. GATE_RESULT The Icarus check passes: the netlist leaves reset from X with every output known in 3,000 cycles.
+- Layout is incomplete. The 4 x 8 slice has no result: its synthesis passes (32 region macros and 62,640 cells), and its power grid stopped because the region macro was routed up to M7. The region now gets the flow's block power grid with pins on M5 and routes up to M5, but the region and the slice have not been run again. LAYOUT_OPEN
+- `make sweep` has run only its pairwise corners, which are in `make test`. Its other 86 runs on 43 builds, 12 of them at 96 x 80, have never run.
+- Verilator `-Wall` at 96 x 80 (`make lint-full`) needs more than 19.5 GB and was stopped there, on a machine of 24 GB. At 48 x 40 it is clean (749 s, 9.7 GB). slang reads every build whole, and CI's Verilator lint covers the 96 x 4 and 4 x 80 builds.
+- The trigger control's assertions other than the slot ring, the queue order and `V` are proved only to a depth of 10 cycles (`ttc.bmc`), `a_triggers_in_order` among them. The induction proofs run at small sizes, and the column proof uses stand-in regions and assumes a clear of at least 24 cycles (`dv/formal/README.md` lists every assumption).
+- Mutants M21 and M10 are waived as equivalent. M21 is an extra generate iteration that indexes past both packed lane arrays. M10 sets the ToT pointer valid bits after a reset or clear, and the writes they enable land only on entries in which the pixel did not fire. eqy gave "equivalence unknown" for M10 at the level of decoded records (no difference within 12 cycles of reset, the induction step fails), so its waiver rests on that reasoning.
+- The design review of the error rules found that a clear counts 16 crossings, while a one-cycle crossing made by an extra strobe inside the clear has no phase-1 cycle and sends no marker, so the design ends the clear one crossing later than the specification says. The specification does not yet count only crossings with a phase-1 cycle, and no test has an extra strobe inside a clear.
+- The reference model treats a PIXCFG_DATA read while the reply FIFO may fill, and hits near an extra strobe (which the specification allows to be wrong up to one crossing after the next regular strobe), as model errors, so tests keep clear of both. The design review's test of every extra-strobe offset is not written.
+- Coverage leaves out runs where instrumentation costs too much: the 48 x 40 runs and the hierarchical 96 x 4 and 4 x 80 corner builds carry the cover points only, and the 96 x 80 runs are built plain. The same RTL modules get their line coverage in the flat builds. Two holes have no test: a frame that partly covers the crossings the trigger control is walking on its own (`sgr_ttc`), and a register read decoded in the cycle of a pixel configuration read's reply (`sgr_config`).
+- `top.empty_latency_*` wait 500 cycles after each phase's events, so a spurious late event would be caught by the comparison of the next phase rather than within that phase.
+- In simulation the region buffer's key, expiry and order checks run only in the cycles that can break them and report one cycle late, so a failure in the cycle before a reset is not reported. The proofs check them in every cycle.
+- The column arbiter meets hold at the fast corner by 0.3 ps, after a 2 ps hold margin in its layout settings. The SDC's zero minimum input delay against about 48 ps of clock insertion makes the layouts add many hold buffers (1,674 of the hit encoder's 12,765 cells).
 - The top-level testbench turns assertions off for the first four cycles of power-up, while the reset synchronizer still holds its random initial state.
 - Yosys elaborates the larger builds with the region and the column as black boxes, each of them elaborated whole at full size (`syn/elab_builds`), because it elaborates every region instance on its own.
