@@ -73,6 +73,12 @@ module tb_encoder;
 
   always @(posedge clk) taken <= item_valid && item_ready;
 
+  int unsigned ends_taken = 0;
+
+  always @(posedge clk)
+    if (item_valid && item_ready && item.kind == ENC_END)
+      ends_taken <= ends_taken + 1;
+
   task automatic wait_taken();
     do @(negedge clk); while (!taken);
   endtask
@@ -149,6 +155,8 @@ module tb_encoder;
   int unsigned stream_words;
   bit in_event = 1'b0;
   longint unsigned header_seen_cycle;
+  bit after_reset = 1'b0;
+  int unsigned resets_checked = 0;
 
   // A cut event may end inside a record, which the decoder then leaves out
   bit cut_mode = 1'b0;
@@ -418,6 +426,23 @@ module tb_encoder;
 
   always @(posedge clk) begin
     if (rst_n && word_valid && word_ready) begin
+      // Nothing from before a reset may leave, so the next header comes first
+      if (after_reset) begin
+        if (!word.control)
+          $error(
+              "encoder seed %0d cycle %0d: data word before the first header after reset",
+              seed,
+              cycle
+          );
+        else if (expected.size() == 0 || word.word != expected[0].header)
+          $error(
+              "encoder seed %0d cycle %0d: first header after reset is not the next one",
+              seed,
+              cycle
+          );
+        else resets_checked++;
+        after_reset = 1'b0;
+      end
       if (word.control) begin
         close_event();
         if (expected.size() == 0)
@@ -641,6 +666,62 @@ module tb_encoder;
     end
   endtask
 
+  task automatic reset_now();
+    rst_n = 1'b0;
+    item_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    expected.delete();
+    in_event = 1'b0;
+    after_reset = 1'b1;
+    rst_n = 1'b1;
+  endtask
+
+  function automatic exp_event_t wide_event(int unsigned records);
+    exp_event_t ev;
+    ev = empty_event();
+    for (int unsigned i = 0; i < records; i++)
+    ev.records.push_back(make_record($urandom % 96, $urandom % 80, '1, 1'b0));
+    ev.header = random_header(records);
+    return ev;
+  endfunction
+
+  // Reset while records and end items are in flight
+  task automatic reset_in_traffic(int unsigned records, int unsigned delay, bit stall,
+                                  int unsigned idle);
+    exp_event_t first;
+    exp_event_t second;
+    int unsigned ends_before;
+    int unsigned waited;
+    int saved_ready = ready_pct;
+    first  = wide_event(records);
+    second = wide_event(1 + $urandom % 4);
+    if (stall) ready_pct = 0;
+    ends_before = ends_taken;
+    fork
+      begin
+        send_event(first);
+        send_event(second);
+      end
+    join_none
+
+    // Stalled output may hold the end item back, so give up waiting after a while
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (ends_taken == ends_before && waited < 100);
+    repeat (delay) @(negedge clk);
+    disable fork;
+    ready_pct = saved_ready;
+    reset_now();
+
+    // Items from the first cycle after reset, or after an idle gap
+    repeat (idle) @(negedge clk);
+    send_event(wide_event(1 + $urandom % 3));
+    random_events(4);
+    drain();
+  endtask
+
   // Header latency with an idle pipeline
   task automatic header_latency();
     exp_event_t ev;
@@ -698,14 +779,19 @@ module tb_encoder;
     join_none
     repeat (40) @(negedge clk);
     disable fork;
-    rst_n = 1'b0;
-    item_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    expected.delete();
-    in_event = 1'b0;
-    rst_n = 1'b1;
+    reset_now();
     random_events(20);
     drain();
+
+    // Every delay after an end item enters, output moving and stalled
+    for (int unsigned delay = 0; delay < 10; delay++) begin
+      for (int unsigned idle = 0; idle < 24; idle += 12) begin
+        reset_in_traffic(1 + delay % 3, delay, 1'b0, idle);
+        reset_in_traffic(1 + delay % 3, delay, 1'b1, idle);
+      end
+    end
+    if (resets_checked != 41)
+      $error("encoder seed %0d: %0d of 41 resets checked", seed, resets_checked);
 
     measuring = 1'b1;
     rate_events(400);
@@ -725,6 +811,7 @@ module tb_encoder;
       );
     $display("encoder: %0d events, %0d records checked, %0d of them in cut events", events_checked,
              records_checked, cut_records);
+    $display("encoder: %0d resets checked", resets_checked);
     $display("PASS");
     $finish;
   end
