@@ -93,6 +93,7 @@ message where they are missing rather than installing them. The upset test and
 | Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived as equivalent | `make mutants` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,103 ps (`sgr_column`), +1,160 ps on the paths between units | `make synth` |
 | Whole-chip estimate | none | 93.9 M cells, 16.3 M flops, 13.07 mm2 of cell area | `make synth` |
+| Netlist of the 4 x 4, one-lane build: reset from X in Icarus, and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | no unknown output in 3,000 cycles; 301 events and 297 records as predicted (latency 100, seed 2), on the netlist of the RTL before the last change to the builder and encoder under a clear; 15 minutes in all | `make gate` |
 | CI on two cores | at most 120 minutes, aim half an hour | CI_FIGURE | `.ci/run` |
 
 `make synth` (7 minutes with two jobs on the 8-core machine) gives these
@@ -127,9 +128,12 @@ the flow's step times on a shared machine.
 | column_arbiter (80 rows) | 1,349 | 147 | 933.1 | 10.7 | 1027.9 | 0.3 | 0 | 13 | 2 | pass |
 | hit_encoder | 12,765 | 1,549 | 829.6 | 73.2 | 984.2 | 19.9 | 0 | 97 | 2 | pass |
 | region (routed to M7, before the macro power grid) | 13,744 | 1,813 | 813.2 | 79.8 | 1405.4 | 23.8 | 0 | 108 | 4 | pass |
-LAYOUT_ROWS
+| framer (4 lanes) | 12,703 | 1,764 | 872.0 | 75.6 | 999.5 | 23.4 | 0 | 64 | 1 | pass |
 The timing, inject, cmd_decoder, config and column_tally runs are from the
-RTL before the region rework and the merge change, and were not repeated.
+RTL before the region rework and the merge change, and were not repeated. The
+region, column_arbiter and hit_encoder ran on the RTL before the merge change,
+and the framer on the RTL before the last change to the builder and encoder
+under a clear.
 
 ## Known issues
 
@@ -137,8 +141,8 @@ Each line is a check that is not met, not run or not built, with its reason.
 
 - The top-level `drain()` waits for the events and replies that the model expects and does not stop on a model error, so a run that meets a model limit ends at its cycle limit instead of naming the limit. The 96 x 4, one-lane parameter corner (`top.exact_96x4_d16_1lane_m511`) first ran with the cluster rate of the four-lane runs, about 0.56 triggers a crossing, which one lane cannot carry. Its event queue filled, triggers were lost and replies dropped as the specification says, and the model, which does not predict lost triggers, waited until the time-out. The run now uses the cluster rate of the other one-lane corner. The model does not predict triggers lost to a full event queue outside PRBS mode.
 - CI takes CI_TWO_CORE on two cores, under its 120-minute limit but well past the half hour it aims at. The 48 x 40 rate point and the 96 x 80 runs alone take about an hour of CPU time.
-- `make gate` has no passing exact-hit test on the netlist. The netlist built with the units, the column and the region as modules of their own ran the 4 x 4 exact-hit test to its end and missed one record. The cause is the simulation, not the netlist: Verilator models the ASAP7 flop cell's UDP with a blocking update, so where its scheduling orders two flops wrongly, two register stages act as one (a three-flop chain of the PDK cell is wrong on 282 of 300 cycles in Verilator and right in Icarus). The gate test now gives Verilator a nonblocking model of that one flop cell and fails on any other sequential cell. GATE_RESULT The Icarus check passes: the netlist leaves reset from X with every output known in 3,000 cycles.
-- Layout is incomplete. The 4 x 8 slice has no result: its synthesis passes (32 region macros and 62,640 cells), and its power grid stopped because the region macro was routed up to M7. The region now gets the flow's block power grid with pins on M5 and routes up to M5, but the region and the slice have not been run again. LAYOUT_OPEN
+- Layout is incomplete. The 4 x 8 slice has no result: its synthesis passes (32 region macros and 62,640 cells), and its power grid stopped because the region macro was routed up to M7. The region now gets the flow's block power grid with pins on M5 and routes up to M5, but the region and the slice have not been run again. The event builder at 16 columns stopped in clock-tree synthesis, whose hold repair reached its buffer cap (2,938 buffers) with -107.8 ps left on an input-to-flop path: the SDC gives every input a zero minimum delay against about 100 ps of clock insertion in that block, and the minimum input delays must carry the clock latency of the driving flops. The trigger control (about 48,000 cells) was stopped at global route in one attempt and not finished in a second. The region, slice, event builder and trigger control runs have each had at most two attempts, and none has a passing layout figure beyond the region's above.
+- The exact-hit test on the netlist gives Verilator a plain nonblocking model of the one flop cell that synthesis uses (`dv/gate/sgr_gate_dff.v`) in place of the PDK's UDP model, because Verilator updates that UDP with a blocking assignment and can then merge two register stages (a chain of three PDK flops is wrong on 282 of 300 cycles in Verilator and right in Icarus). The Icarus reset check reads the PDK models, and the test fails on any other sequential cell in the netlist.
 - `make sweep` has run only its pairwise corners, which are in `make test`. Its other 86 runs on 43 builds, 12 of them at 96 x 80, have never run.
 - Verilator `-Wall` at 96 x 80 (`make lint-full`) needs more than 19.5 GB and was stopped there, on a machine of 24 GB. At 48 x 40 it is clean (749 s, 9.7 GB). slang reads every build whole, and CI's Verilator lint covers the 96 x 4 and 4 x 80 builds.
 - The trigger control's assertions other than the slot ring, the queue order and `V` are proved only to a depth of 10 cycles (`ttc.bmc`), `a_triggers_in_order` among them. The induction proofs run at small sizes, and the column proof uses stand-in regions and assumes a clear of at least 24 cycles (`dv/formal/README.md` lists every assumption).
