@@ -21,7 +21,7 @@ VERILATOR_FLAGS = [
 # Line coverage (with its branch points) of the RTL and the cover points; the
 # control file turns line coverage of the testbench off
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+SGR_COVERAGE", "dv/coverage/testbench.vlt"]
-COVER_ONLY_FLAGS = ["--coverage-user", "dv/coverage/testbench.vlt"]
+COVER_ONLY_FLAGS = ["--coverage-user"]
 COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
 
 
