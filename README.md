@@ -139,7 +139,7 @@ under a clear.
 Each line is a check that is not met, not run or not built, with its reason.
 
 - The top-level `drain()` waits for the events and replies that the model expects and does not stop on a model error, so a run that meets a model limit ends at its cycle limit instead of naming the limit. The 96 x 4, one-lane parameter corner (`top.exact_96x4_d16_1lane_m511`) first ran with the cluster rate of the four-lane runs, about 0.56 triggers a crossing, which one lane cannot carry. Its event queue filled, triggers were lost and replies dropped as the specification says, and the model, which does not predict lost triggers, waited until the time-out. The run now uses the cluster rate of the other one-lane corner. The model does not predict triggers lost to a full event queue outside PRBS mode.
-- CI has not been timed end to end on two cores in this state, and it may not fit its 120 minutes there. A two-core run (`taskset` on two cores of the 8-core machine) of the state just before the last changes to the encoder testbench, the mutant table and one corner run spent 73 minutes on its 46 builds before the first simulation started, and was stopped unfinished at the end of the session. Its instrumented top-level builds took 230 to 680 s each, and the 48 x 40 build with the cover points alone took 44 minutes on one core. Its C++ is 51 MB against 20 MB for the plain 96 x 80 build, much of it code of the testbench's front-end model, and the cover-only builds took about 0.085 s a pixel at both 4 x 80 and 48 x 40. With the runs (about 90 minutes of CPU time, of which the 48 x 40 rate point and the 96 x 80 runs take about an hour), formal and mutants, the estimate on two cores is 110 to 140 minutes, against the half hour that CI aims at. The runner builds everything before the first run.
+- CI has not been timed end to end on two cores in this state, and it may not fit its 120 minutes there. A two-core run (`taskset` on two cores of the 8-core machine) of the state just before the last changes to the encoder testbench, the mutant table and one corner run spent 73 minutes on its 46 builds before the first simulation started, and was stopped unfinished. Its instrumented top-level builds took 230 to 680 s each, and the 48 x 40 build with the cover points alone took 44 minutes on one core. Its C++ is 51 MB against 20 MB for the plain 96 x 80 build, much of it code of the testbench's front-end model, and the cover-only builds took about 0.085 s a pixel at both 4 x 80 and 48 x 40. With the runs (about 90 minutes of CPU time, of which the 48 x 40 rate point and the 96 x 80 runs take about an hour), formal and mutants, the estimate on two cores is 110 to 140 minutes, against the half hour that CI aims at. The runner builds everything before the first run.
 - Layout is incomplete. The 4 x 8 slice has no result: its synthesis passes (32 region macros and 62,640 cells), and its power grid stopped because the region macro was routed up to M7. The region now gets the flow's block power grid with pins on M5 and routes up to M5, but the region and the slice have not been run again. The event builder at 16 columns stopped in clock-tree synthesis, whose hold repair reached its buffer cap (2,938 buffers) with -107.8 ps left on an input-to-flop path: the SDC gives every input a zero minimum delay against about 100 ps of clock insertion in that block, and the minimum input delays must carry the clock latency of the driving flops. The trigger control (about 48,000 cells) was stopped at global route in one attempt and not finished in a second. The region, slice, event builder and trigger control runs have each had at most two attempts, and none has a passing layout figure beyond the region's above.
 - The exact-hit test on the netlist gives Verilator a plain nonblocking model of the one flop cell that synthesis uses (`dv/gate/sgr_gate_dff.v`) in place of the PDK's UDP model, because Verilator updates that UDP with a blocking assignment and can then merge two register stages (a chain of three PDK flops is wrong on 282 of 300 cycles in Verilator and right in Icarus). The Icarus reset check reads the PDK models, and the test fails on any other sequential cell in the netlist.
 - `make sweep` has run only its pairwise corners, which are in `make test`. Its other 86 runs on 43 builds, 12 of them at 96 x 80, have never run.
