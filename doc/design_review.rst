@@ -248,7 +248,7 @@ region change and the latency budget gave no case. These did.
 Review of the merge, clear and error-rule changes
 -------------------------------------------------
 
-This session changed the event builder's merge, the cut-off of a clear against
+The plan changed in the event builder's merge, the cut-off of a clear against
 a pending injection, and the specification's text on strobe errors, reply
 timing, pending internal triggers and pixel configuration loads. A reviewer
 who had only the requirements and the plan worked cases through these parts
