@@ -457,7 +457,9 @@ a maximum latency of 63 and 511. Every pair of these minimum and maximum
 values is met by one of the five builds below or by the full-size build,
 whose buffer depth is free in the pairwise set. Each of the five runs
 ``exact_hits`` at its maximum latency and ``empty_latency``, in
-``make test``.
+``make test``. The full-size build runs ``rate`` and ``empty_latency`` there,
+and ``rate`` compares every record with the model as ``exact_hits`` does. Its
+own ``exact_hits`` run is part of ``make sweep``, to keep CI within its time.
 
 =========== ============ ===== ===========
 Regions     Buffer depth Lanes MAX_LATENCY
