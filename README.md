@@ -87,8 +87,8 @@ message where they are missing rather than installing them. The upset test and
 | Column-heavy burst at 96 x 80: one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,828 records as predicted, 34 events with the overflow flag and 10 dropped where the slot table can be full, as the model allows | `make test` (`top.column_burst_96x80`) |
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.8 with event padding) | `make test` (`encoder.smooth`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
-| Line and branch coverage of `rtl/` over the regression | at least 90% of each | 99.2% of lines (997 of 1,005) and 99.4% of branches (793 of 798) over 105 runs, merged on the RTL before the merge and clear changes; every file of `rtl/` at 100% except `sgr_config.sv` and `sgr_ttc.sv` | `make coverage` |
-| Cover points of the test plan | every one hit | 101 of 103 hit in that merge; the two truncation points are hit only by `top.truncation_48x40`, which had not run then | `make coverage` |
+| Line and branch coverage of `rtl/` over the regression | at least 90% of each | 99.2% of lines (975 of 983) and 99.4% of branches (791 of 796) over the 121 instrumented runs, every file of `rtl/` at 100% except `sgr_config.sv` (98.2%) and `sgr_ttc.sv` (95.4% of lines, 96.8% of branches) | `make test`, then `scripts/coverage.py` without the 48 x 40 runs |
+| Cover points of the test plan | every one hit | 101 of 103 hit over those runs; the two truncation points are hit only by `top.truncation_48x40`, whose cover-only 48 x 40 build had not finished when these figures were taken | as above |
 | Formal proofs at small sizes | every proof passes, bounded ones with their depth | 11 of 11 tasks pass: region buffer, column, trigger control (slot ring, queue order, V window), event builder and decoder by k-induction, the trigger control's other assertions bounded at 10 cycles, lock loss reached by a cover; 174 s on two jobs | `make formal` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived as equivalent | `make mutants` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,103 ps (`sgr_column`), +1,160 ps on the paths between units | `make synth` |
