@@ -143,7 +143,7 @@ Each line is a check that is not met, not run or not built, with its reason.
 - Layout is incomplete. The 4 x 8 slice has no result: its synthesis passes (32 region macros and 62,640 cells), and its power grid stopped because the region macro was routed up to M7. The region now gets the flow's block power grid with pins on M5 and routes up to M5, but the region and the slice have not been run again. The event builder at 16 columns stopped in clock-tree synthesis, whose hold repair reached its buffer cap (2,938 buffers) with -107.8 ps left on an input-to-flop path: the SDC gives every input a zero minimum delay against about 100 ps of clock insertion in that block, and the minimum input delays must carry the clock latency of the driving flops. The trigger control (about 48,000 cells) was stopped at global route in one attempt and not finished in a second. The region, slice, event builder and trigger control runs have each had at most two attempts, and none has a passing layout figure beyond the region's above.
 - The exact-hit test on the netlist gives Verilator a plain nonblocking model of the one flop cell that synthesis uses (`dv/gate/sgr_gate_dff.v`) in place of the PDK's UDP model, because Verilator updates that UDP with a blocking assignment and can then merge two register stages (a chain of three PDK flops is wrong on 282 of 300 cycles in Verilator and right in Icarus). The Icarus reset check reads the PDK models, and the test fails on any other sequential cell in the netlist.
 - `top.truncation_48x40`, the only run that reaches truncation at 1,024 records at the top level and hits its two cover points, has not completed a run: its cover-only 48 x 40 build had not finished when these figures were taken. The builder's unit tests truncate at 1,024 records.
-- The 96 x 80 runs and the 48 x 40 rate point last ran before the event builder and hit encoder changed how a clear cuts an event, so their figures above are from that RTL. Neither run issues a clear.
+- The 96 x 80 runs and the 48 x 40 rate point last ran before the event builder and hit encoder changed how a clear cuts an event, so their figures above are from that RTL. None of them issues a clear.
 - `make sweep` has run only its pairwise corners, which are in `make test`. Its other 86 runs on 43 builds, 12 of them at 96 x 80, have never run.
 - Verilator `-Wall` at 96 x 80 (`make lint-full`) needs more than 19.5 GB and was stopped there, on a machine of 24 GB. At 48 x 40 it is clean (749 s, 9.7 GB). slang reads every build whole, and CI's Verilator lint covers the 96 x 4 and 4 x 80 builds.
 - The trigger control's assertions other than the slot ring, the queue order and `V` are proved only to a depth of 10 cycles (`ttc.bmc`), `a_triggers_in_order` among them. The induction proofs run at small sizes, and the column proof uses stand-in regions and assumes a clear of at least 24 cycles (`dv/formal/README.md` lists every assumption).
