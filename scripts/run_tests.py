@@ -160,12 +160,71 @@ def instrument(job):
                       plusargs + (f"+verilator+coverage+file+{data}",)) + job[6:]
 
 
+def report(job, result, known):
+    ok, seconds, note = result
+    full = f"{job[0]}.{job[4]}"
+    status = "PASS" if ok else ("KNOWN" if full in known else "FAIL")
+    print(f"{status} {full} {seconds:.1f}s" + ("" if ok else f" ({note})"), flush=True)
+
+
+def priority(key, runs):
+    """Builds whose runs have a long time limit of their own go first, then top-level
+    builds, then the larger matrices."""
+    sizes = dict(re.findall(r"-G(REGION_COLS|REGION_ROWS)=(\d+)", " ".join(key[3])))
+    regions = int(sizes.get("REGION_COLS", 1)) * int(sizes.get("REGION_ROWS", 1))
+    return max(job[6] for job in runs), key[0] in ("top", "topenv"), regions
+
+
+def schedule(runs_of, results, args):
+    """Builds and runs share one pool of --jobs slots, and a build holds --build-jobs of
+    them. The runs of a build are queued as soon as it is done, ahead of the builds
+    still waiting, the longest first."""
+    known = known_failures()
+    waiting = sorted(runs_of, key=lambda key: priority(key, runs_of[key]))
+    ready = []
+    active = {}
+    free = args.jobs
+    build_slots = max(1, min(args.build_jobs, args.jobs))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        while waiting or ready or active:
+            while ready and free:
+                job, binary = ready.pop()
+                log = os.path.join(BUILD, f"{job[0]}.{job[4]}.log")
+                active[pool.submit(run, binary, list(job[5]), log, job[6])] = (job, 1, log)
+                free -= 1
+            while waiting and free >= build_slots:
+                key = waiting.pop()
+                future = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
+                active[future] = (key, build_slots, None)
+                free -= build_slots
+            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item, held, log = active.pop(future)
+                free += held
+                if log:
+                    passed, seconds = future.result()
+                    results[item] = (passed, seconds, os.path.relpath(log, ROOT))
+                    report(item, results[item], known)
+                    continue
+                ok, binary, build_log, seconds = future.result()
+                label = " ".join(item[3]) or "default"
+                print(f"build {item[0]} [{label}] {'ok' if ok else 'FAILED'} {seconds:.0f}s"
+                      + ("" if ok else f" (see {os.path.relpath(build_log, ROOT)})"), flush=True)
+                for job in runs_of[item]:
+                    if ok:
+                        ready.append((job, binary))
+                    else:
+                        results[job] = (False, 0.0, "build failed")
+                        report(job, results[job], known)
+                ready.sort(key=lambda entry: entry[0][6])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("filter", nargs="?", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=1)
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
@@ -195,58 +254,21 @@ def main():
             print(f"prepare {suite} FAILED (see {os.path.relpath(prepared[suite][1], ROOT)})",
                   flush=True)
 
-    builds = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        # the builds of the long runs go first as well
-        limit = {}
-        for j in jobs:
-            limit[(j[0], j[1], j[2], j[3])] = max(limit.get((j[0], j[1], j[2], j[3]), 0), j[6])
-        keys = sorted(limit, key=lambda key: (-limit[key], key))
-        futures = {}
-        for key in keys:
-            ready, log = prepared[key[0]]
-            if ready:
-                futures[key] = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
-            else:
-                builds[key] = (False, "", log, 0.0)
-        for key, future in futures.items():
-            builds[key] = future.result()
-            ok, _, log, seconds = builds[key]
-            label = " ".join(key[3]) or "default"
-            print(f"build {key[0]} [{label}] {'ok' if ok else 'FAILED'} {seconds:.0f}s"
-                  + ("" if ok else f" (see {os.path.relpath(log, ROOT)})"), flush=True)
-
-        # Runs with a long time limit of their own start first, so that two
-        # workers do not end on one long run after the short ones are done
-        results = {}
-        futures = {}
-        for job in sorted(jobs, key=lambda job: -job[6]):
-            suite, top, filelist, overrides, name, plusargs, timeout = job
-            ok, binary, _, _ = builds[(suite, top, filelist, overrides)]
-            if not ok:
-                results[job] = (False, 0.0, "build failed")
-                continue
-            log = os.path.join(BUILD, f"{suite}.{name}.log")
-            futures[job] = (pool.submit(run, binary, list(plusargs), log, timeout), log)
-        for job, (future, log) in futures.items():
-            passed, seconds = future.result()
-            results[job] = (passed, seconds, os.path.relpath(log, ROOT))
-
-    known = known_failures()
-    passed = failed = expected = 0
+    runs_of = {}
     for job in jobs:
-        ok, seconds, note = results[job]
-        full = f"{job[0]}.{job[4]}"
-        if ok:
-            status = "PASS"
-        elif full in known:
-            status = "KNOWN"
-        else:
-            status = "FAIL"
-        print(f"{status} {full} {seconds:.1f}s" + ("" if ok else f" ({note})"))
-        passed += ok
-        expected += (not ok) and full in known
-        failed += (not ok) and full not in known
+        runs_of.setdefault(job[:4], []).append(job)
+    results = {}
+    known = known_failures()
+    for key in [key for key in runs_of if not prepared[key[0]][0]]:
+        for job in runs_of.pop(key):
+            results[job] = (False, 0.0, "prepare failed")
+            report(job, results[job], known)
+    schedule(runs_of, results, args)
+
+    outcome = [(results[job][0], f"{job[0]}.{job[4]}" in known) for job in jobs]
+    passed = sum(ok for ok, _ in outcome)
+    expected = sum(not ok and listed for ok, listed in outcome)
+    failed = len(outcome) - passed - expected
     if expected:
         print(f"{expected} known failures, each listed with its reason in dv/known_failures")
     print(f"{passed} passed, {failed} failed")
