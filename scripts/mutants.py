@@ -170,6 +170,12 @@ def run_one(row):
     output = result.stdout
     if re.search(r"^build .* FAILED", output, re.M):
         return row, "no build"
+    # Only the testbench's own checks kill a mutant, never the runner's wall-clock limit
+    log = os.path.join(copy, "build", "test", f"{row['test']}.log")
+    if os.path.isfile(log):
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            if handle.read().rstrip().endswith("TIMEOUT"):
+                return row, "timed out"
     if re.search(r"^0 passed, [1-9]", output, re.M):
         return row, "killed"
     return row, "survived"
