@@ -16,13 +16,13 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-Werror-USERERROR", "-Werror-USERFATAL",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1",
 ]
 # Line coverage (with its branch points) of the RTL and the cover points; the
 # control file turns line coverage of the testbench off
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "+define+SGR_COVERAGE", "dv/coverage/testbench.vlt"]
 COVER_ONLY_FLAGS = ["--coverage-user"]
 COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
+LARGE_BUILD = 1024
 
 
 def read_runs(path):
@@ -79,11 +79,11 @@ def prepare(suite):
     return result.returncode == 0, log
 
 
-def build(suite, top, filelist, overrides, build_jobs):
-    key = hashlib.sha1(" ".join([suite] + overrides).encode()).hexdigest()[:10]
+def build(suite, top, filelist, overrides, build_jobs, opt_level=1):
+    key = hashlib.sha1(" ".join([suite, f"-O{opt_level}"] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--build-jobs", str(build_jobs), "--top-module", top,
-                                             "-Mdir", mdir, "-f", filelist] + overrides
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["-CFLAGS", f"-O{opt_level}", "--build-jobs", str(build_jobs),
+                                             "--top-module", top, "-Mdir", mdir, "-f", filelist] + overrides
     start = time.time()
     os.makedirs(mdir, exist_ok=True)
     # A hierarchical build remakes its top makefile whenever a source is newer,
@@ -167,12 +167,15 @@ def report(job, result, known):
     print(f"{status} {full} {seconds:.1f}s" + ("" if ok else f" ({note})"), flush=True)
 
 
+def regions(key):
+    sizes = dict(re.findall(r"-G(REGION_COLS|REGION_ROWS)=(\d+)", " ".join(key[3])))
+    return int(sizes.get("REGION_COLS", 1)) * int(sizes.get("REGION_ROWS", 1))
+
+
 def priority(key, runs):
     """Builds whose runs have a long time limit of their own go first, then top-level
     builds, then the larger matrices."""
-    sizes = dict(re.findall(r"-G(REGION_COLS|REGION_ROWS)=(\d+)", " ".join(key[3])))
-    regions = int(sizes.get("REGION_COLS", 1)) * int(sizes.get("REGION_ROWS", 1))
-    return max(job[6] for job in runs), key[0] in ("top", "topenv"), regions
+    return max(job[6] for job in runs), key[0] in ("top", "topenv"), regions(key)
 
 
 def schedule(runs_of, results, args):
@@ -192,9 +195,17 @@ def schedule(runs_of, results, args):
                 log = os.path.join(BUILD, f"{job[0]}.{job[4]}.log")
                 active[pool.submit(run, binary, list(job[5]), log, job[6])] = (job, 1, log)
                 free -= 1
-            while waiting and free >= build_slots:
-                key = waiting.pop()
-                future = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs)
+            # Builds of over 1,024 regions need several GB each, so they run one at a time
+            large = any(not log and regions(item) > LARGE_BUILD for item, _, log in active.values())
+            while free >= build_slots:
+                allowed = [key for key in waiting if not (large and regions(key) > LARGE_BUILD)]
+                if not allowed:
+                    break
+                key = allowed[-1]
+                waiting.remove(key)
+                large = large or regions(key) > LARGE_BUILD
+                future = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs,
+                                     args.opt_level)
                 active[future] = (key, build_slots, None)
                 free -= build_slots
             done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -225,6 +236,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-jobs", type=int, default=1)
+    parser.add_argument("--opt-level", type=int, default=1, help="C++ optimization level of the builds")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
