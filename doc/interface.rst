@@ -400,9 +400,17 @@ A clear empties every region buffer, column FIFO and the event builder. If
 its frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``,
 when STATUS bit 2 is set and the event being sent ends. It ends just before
 the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
-is the first one after the clear. For example, when crossings start in cycles ``d + 1``, ``d + 10``,
-``d + 19`` and so on, the first crossing after the clear is the one that
-starts in cycle ``d + 145``. Data events queued before the clear whose
+is the first one after the clear. A crossing counts only if the crossing
+before it has a phase-1 cycle, because the count follows the markers that the
+regions receive one crossing ahead. Only a strobe error makes a crossing
+without one: an extra strobe one cycle after another strobe leaves a
+one-cycle crossing, and the crossing after it is not counted. For example,
+when crossings start in cycles ``d + 1``, ``d + 10``, ``d + 19`` and so on,
+the first crossing after the clear is the one that starts in cycle
+``d + 145``. With an extra strobe in cycle ``d + 47``, one cycle after the
+regular one in ``d + 46``, the crossing that starts in ``d + 47`` is not
+counted, the regular crossings after it start in ``d + 55``, ``d + 64`` and
+so on, and the first crossing after the clear again starts in ``d + 145``. Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
