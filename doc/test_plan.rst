@@ -235,7 +235,7 @@ limit of 5,000 cycles.
 
 A run that fails on the design as it stands is listed with its reason in
 ``dv/known_failures``, and the runner then reports it without failing the
-regression. The list is empty at present.
+regression.
 
 ================ ==============================================================================
 Test             What it checks
@@ -417,19 +417,19 @@ Configurations
 --------------
 
 The runs are listed in ``dv/tests/top.runs``. The first end-to-end build is
-4 x 4 regions with one lane, where every test runs except rate, column_burst
-and truncation, with ``exact_hits`` at latencies 32, 100, 400 and 511.
-Striping and other sizes run at 8 x 4 regions with two lanes, 8 x 4 regions
-with four-entry buffers and a maximum latency of 63, and 4 x 8 regions with
-four lanes. The inject sweep, pixcfg and load_masks also run at 8 x 4 regions
-with two lanes, and lanes_ratio runs at 4 x 8 regions with four lanes and at
-4 x 4 regions with 16-entry buffers and three lanes.
+4 x 4 regions with one lane, where every test runs except rate, column_burst,
+truncation and lanes_ratio, with ``exact_hits`` at latencies 32, 100, 400 and
+511 and ``inject_sweep`` at latencies 100 and 32. Striping and other sizes
+run at 8 x 4 regions with two lanes (exact_hits, burst, inject_sweep, pixcfg
+and load_masks), at 8 x 4 regions with two lanes, four-entry buffers and a
+maximum latency of 63 (exact_hits), and at 4 x 8 regions with four lanes
+(exact_hits, empty_latency and lanes_ratio). lanes_ratio also runs at 4 x 4
+regions with 16-entry buffers and three lanes.
 
 The rate point runs at 48 x 40 regions with one lane (rate and truncation),
-and the full size at 96 x 80 regions with four lanes (rate with 200 triggers,
-empty_latency, column_burst, and exact_hits at latency 511 over 600
-crossings), both with 12-entry buffers and a maximum latency of 511. Each of
-these has one build, shared by its runs. A flat Verilator build pays for
+and the full size at 96 x 80 regions with four lanes (rate with 200
+triggers, empty_latency and column_burst), both with 12-entry buffers and a
+maximum latency of 511. Each of these has one build, shared by its runs. A flat Verilator build pays for
 every region instance on its own, and at 48 x 40 it wrote 667 MB of C++ and
 held 4.3 GB before its compilation was stopped. These two builds, and the
 96 x 4 and 4 x 80 corners below, therefore take ``dv/tests/hier.vc``, which
@@ -457,9 +457,9 @@ a maximum latency of 63 and 511. Every pair of these minimum and maximum
 values is met by one of the five builds below or by the full-size build,
 whose buffer depth is free in the pairwise set. Each of the five runs
 ``exact_hits`` at its maximum latency and ``empty_latency``, in
-``make test``. The full-size build runs ``rate`` and ``empty_latency`` there,
-and ``rate`` compares every record with the model as ``exact_hits`` does. Its
-own ``exact_hits`` run is part of ``make sweep``, to keep CI within its time.
+``make test``. At full size ``rate`` compares every record with the model as
+``exact_hits`` does, so the full-size ``exact_hits`` run (latency 511 over 600
+crossings) is left to ``make sweep`` to keep CI within its time.
 
 =========== ============ ===== ===========
 Regions     Buffer depth Lanes MAX_LATENCY
@@ -472,92 +472,66 @@ Regions     Buffer depth Lanes MAX_LATENCY
 =========== ============ ===== ===========
 
 ``make sweep`` runs every corner of ``dv/tests/top.runs``, these five
-included: the other minimum and maximum combinations, and two and three lanes
-at every size, the 96 x 80 ones among them. ``SWEEP`` narrows it by a pattern
+included. The others are the remaining minimum and maximum combinations, and
+two and three lanes at every size, 97 runs on 49 builds in all, 13 of the
+builds at 96 x 80. ``SWEEP`` narrows it by a pattern
 of the run names (for example ``SWEEP='_(4x4|96x4|4x80)_'``), because the
 96 x 80 corners take far longer than the others. The sweep is not part of CI.
 
 Rate point
 ~~~~~~~~~~
 
-The rate run ``top.rate_48x40`` (seed 21) runs in ``make test``. On the RTL
-as released it ran about 256,000 cycles in 986 s on the 8-core machine, about 260
-cycles a second, and printed these figures.
+The rate run ``top.rate_48x40`` (seed 21) runs in ``make test`` and prints the
+figures listed under Scoreboard checks. The occupancies are read from the
+stream, so they include the link delay and are upper bounds, and the fill of
+a column FIFO cannot be seen at the ports. The full-size rate run,
+``top.rate_96x80``, sends 200 triggers and runs in ``make test`` with the
+other 96 x 80 runs. The measured figures of both are kept with the other
+results in the README.
 
-====================================== ==========================================
-Figure                                 Result
-====================================== ==========================================
-Hits in triggered crossings            74,658 in 2,000 triggered crossings
-Hits read out                          74,655 (99.996%, target 99.9%)
-Dropped, lost, incomplete triggers     0, 0, 0
-Events with the overflow flag          1
-``CNT_LOST_RECORDS``                   57 records over the run
-Truncated events                       0
-Peak event-queue occupancy             11 (from trigger decode to header arrival)
-Peak slot occupancy                    12 (from trigger decode to the next header)
-Peak column FIFO fill                  not observable at the ports
-Lane payload use                       72.1% (header and data frames of all
-                                       frames, first to last trigger)
-====================================== ==========================================
+Directed cases
+--------------
 
-The occupancies are read from the stream, so they include the link delay and
-are upper bounds. The full-size rate run, ``top.rate_96x80``, sends 200
-triggers and runs in ``make test`` with the other 96 x 80 runs.
-
-Cover points
-------------
+These cases are reached by directed tests and checked against the model.
+They have no cover point of their own, and the cover points are listed under
+Coverage.
 
 ================================== ==============================================================
-Cover point                        Where it is hit
+Case                               Test
 ================================== ==============================================================
 Every ToT value 0 to 15            exact_hits (pulse lengths 1 to 200 cycles)
 Every phase 0 to 8, mixed phases   exact_hits, burst
 Record in every address form       exact_hits (same column, next columns, absolute)
-Pattern positions 0 to 3           four_in_frame, empty_latency
-All nine nibble phases             empty_latency
-Latency 32 and 511                 exact_hits runs l32 and l511
-Both sides of every stamp wrap     stamp_wrap
-BCR flag with triggers             bcr
-ECR between triggers               bcr
-Region buffer full (overflow)      exact_8x4_d4_l63
-Buffer full of matched records     matched_overflow
-Truncation at 1,024 records        truncation
-Clear with an event being sent     clear
-Reset in mid-traffic               reset
-Access in the first cycle after    reset
-reset
-Rejected latency write             registers, latency_change
+Clear with an event being sent     clear, clear_ahead
+Latency write out of range         registers, latency_change
 Accepted latency increase,         latency_change
 decrease and two in a row
 Stamps skipped by a decrease       latency_change
-Command errors of every kind       registers, link_errors
+Command errors of every kind       registers, link_errors, commands
 Single and double bit errors       link_errors
-Lock loss and relock after slips   link_errors, misaligned_syncs, relock_selftrig
 Missing and extra strobes          strobe_errors
 Reply FIFO full (dropped reads)    monitoring
 Latency write against pending      latency_internal
 internal triggers
 Load near edges and injections     load_masks
 Clear near a pending injection     clear_inject
-Internal trigger in a clear or     internal_frames
-ECR frame
-Every active lane count and        lanes_ratio
-service ratio
-PRBS mode and relock after it      queue_full
-Event queue full (lost)            queue_full
-Slot table full (dropped)          queue_full, and burst if the timing fills it
 ================================== ==============================================================
 
 Not covered here
 ----------------
 
 Truncation past 1,024 records is reached only by ``truncation_48x40``, which
-shares the rate-point build and has not run yet. Strobe errors and dropped
-register reads are predicted by the model and checked (strobe_errors,
-monitoring). Two cases stay model errors, so the tests keep clear of them: a
+fails at present and is listed in ``dv/known_failures``. Strobe errors and
+dropped register reads are predicted by the model and checked (strobe_errors,
+monitoring). Three cases stay model errors, so the tests keep clear of them:
+a trigger that may find the event queue full outside PRBS mode, a
 PIXCFG_DATA read while the reply FIFO may fill, and hits near an extra strobe
-(see Bounds). The model checks the position of service frames only through
-the counter rotation, and the monitoring test checks their slots itself.
+(see Bounds). No test puts an extra strobe at each of its eight offsets or
+inside a clear, the two strobe cases of the design review. The model counts
+the 16 crossings of a clear without the specification's rule for a crossing
+that has no phase-1 cycle, so it would need that rule before such a test. The
+model checks the position of service frames only through the counter
+rotation, and the monitoring test checks their slots itself.
 
 Calibration and upset tests
 ---------------------------
@@ -633,45 +607,75 @@ properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
 
-======================================== ===================================================
-Cover point                              Where it is hit
-======================================== ===================================================
-Trigger at each pattern position and     empty_latency
-nibble phase (36 bins)
-Four triggers in one frame               four_in_frame
-BCR flag in a trigger frame              bcr
-Every frame kind, good (11 bins)         registers, bcr, clear, commands, calibration tests
-Every frame kind with a corrupted        commands, link_errors
-second symbol (11 bins)
-Invalid first symbol, reserved first     link_errors, commands, misaligned_syncs
-value, sync with a wrong second symbol
-Lock loss by bad frames and by           link_errors, misaligned_syncs
-misaligned syncs, relock
-ECR or clear right after a trigger       bcr, clear
-frame
-Internal trigger in the crossings of a   internal_frames
-clear or ECR frame
-Every header flag                        burst, queue_full, clear, latency_change,
-                                         exact_8x4_d4_l63, truncation_48x40,
-                                         calibration tests
-Slot table full (dropped, no clear)      queue_full, burst
-Event queue full (lost)                  queue_full
-Truncation at 1,024 records              truncation_48x40
-Region buffer full of matched entries    matched_overflow
-when a record arrives
-Latency 32, MAX_LATENCY, stamp and       exact_hits l32 and l511, stamp_wrap
-epoch wrap at 511
-Latency write accepted, and rejected     latency_change
-while triggers are in flight
-Built lanes 1 to 4, active lanes 1 to 4  lanes_ratio (lanes_ratio_4x4_3lanes for
-                                         three built lanes), the one-, two- and
-                                         four-lane runs
-Service ratio 0, 1 to 3, 4, 64, other    lanes_ratio, registers
-Triggers in PRBS mode, PRBS mode ending  queue_full
-Reset in mid-traffic, command nibble     reset
-and pixel edge in the first cycle after
-reset
-======================================== ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Cover point
+     - Name in the coverage data
+     - Where it is hit
+   * - Trigger at each pattern position and nibble phase (36 bins)
+     - ``cg_trigger.position_*.phase[*]``
+     - empty_latency
+   * - Four triggers in one frame
+     - ``c_four_triggers``
+     - four_in_frame
+   * - BCR flag in a trigger frame
+     - ``c_bcr_flag_with_trigger``
+     - bcr
+   * - Every frame kind, good (11 bins)
+     - ``cg_frame.good.*``
+     - exact_hits, registers, bcr, clear, commands, calibration tests
+   * - Every frame kind with a corrupted second symbol (11 bins)
+     - ``cg_frame.corrupted.*``
+     - commands, link_errors
+   * - Invalid first symbol, reserved first value, sync with a wrong second symbol
+     - ``c_first_symbol_invalid``, ``c_first_value_reserved``, ``c_sync_wrong_second``
+     - link_errors, commands, misaligned_syncs
+   * - Lock loss by bad frames and by misaligned syncs, relock
+     - ``c_lock_loss_bad_frames``, ``c_lock_loss_misaligned_syncs``, ``c_relock``
+     - link_errors, misaligned_syncs
+   * - ECR or clear right after a trigger frame
+     - ``c_ecr_after_trigger``, ``c_clear_after_trigger``
+     - bcr, clear
+   * - Internal trigger in the crossings of an ECR or clear frame
+     - ``c_internal_in_ecr_frame``, ``c_internal_in_clear_frame``
+     - internal_frames
+   * - Every header flag
+     - ``c_flag_dropped``, ``c_flag_overflow``, ``c_flag_truncated``, ``c_flag_internal``, ``c_flag_lost``, ``c_flag_incomplete``
+     - burst, queue_full, clear, latency_change, exact_8x4_d4_l63, truncation_48x40, calibration tests
+   * - Slot table full (dropped, no clear)
+     - ``c_slot_table_full``
+     - queue_full, burst
+   * - Truncation at 1,024 records
+     - ``c_truncated_1024``
+     - truncation_48x40
+   * - Region buffer full of matched entries when a record arrives
+     - ``c_full_of_matched_overflow``
+     - matched_overflow
+   * - Latency 32 and MAX_LATENCY, stamp and epoch wrap at 511
+     - ``c_latency_min``, ``c_latency_max``, ``c_stamp_wrap_511``, ``c_epoch_wrap_511``
+     - exact_hits l32, l511 and exact_8x4_d4_l63, stamp_wrap
+   * - Latency write accepted, and rejected while triggers are in flight
+     - ``c_latency_write_accepted``, ``c_latency_write_rejected_in_flight``
+     - latency_change
+   * - Built lanes 1 to 4, active lanes 1 to 4
+     - ``cg_lanes.built.lanes[*]``, ``cg_lanes.active.lanes[*]``
+     - lanes_ratio (lanes_ratio_4x4_3lanes for three built lanes), the one-, two- and four-lane runs
+   * - Service ratio 0, 1 to 3, 4, 64 and other
+     - ``c_service_ratio_off``, ``c_service_ratio_below_4``, ``c_service_ratio_4``, ``c_service_ratio_default``, ``c_service_ratio_other``
+     - lanes_ratio, registers, exact_hits
+   * - Triggers in PRBS mode, PRBS mode ending
+     - ``c_prbs_trigger``, ``c_prbs_exit``
+     - queue_full
+   * - Reset in mid-traffic, command nibble and pixel edge in the first cycle after reset
+     - ``c_reset_mid_traffic``, ``c_command_first_cycle_after_reset``, ``c_disc_first_cycle_after_reset``
+     - reset
+
+In the coverage data each property carries the instance in front of its name
+(``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
+``dv/coverage/cover_points`` lists all 103 points, 66 covergroup bins and 37
+properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:
 lanes_ratio, commands, internal_frames, misaligned_syncs, matched_overflow,
