@@ -650,10 +650,8 @@ holding one record of slot 4 and then one of slot 5, and column 0 of the
 same group receiving 20 records of slot 4 one per cycle. Column 1 is popped
 once, column 0 is popped on 20 consecutive cycles as its records arrive, and
 the 21 records leave the builder in 22 cycles, the extra cycle being the
-wait for column 0's first record.
-At full size ``make synth`` maps the builder to 5,524 flip-flops and 40,897
-cells (5,796 square micrometres), most of the flip-flops in the group FIFOs,
-with 1,417 ps of slack at 2.78 ns.
+wait for column 0's first record. Most of the builder's flip-flops are in
+the group FIFOs.
 
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
@@ -795,10 +793,8 @@ REGION_COLS   Sum levels    Latency
 65 to 96      4             32
 ============= ============= =============
 
-The measured figure is 29 cycles at 4 x 4 regions, as the tables give. The
-full size has 32 cycles, which leaves 16 cycles of margin against the limit
-of 48.
-A trigger that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
+At full size the budget is 32 cycles, 16 inside the limit of 48. A trigger
+that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
 and a header also waits while the encoder still holds records of the previous
 event.
 
@@ -861,10 +857,10 @@ one-item-per-cycle rules of the bus and the item FIFO.
 Simulation and layout
 ---------------------
 
-The region dominates the cost of the matrix. ``make synth`` maps one region
-at depth 12 to 2,069 flip-flops and 11,856 ASAP7 cells (1,651 square
-micrometres), and three quarters of the flip-flops hold the per-pixel phase
-and ToT of the twelve entries. The full matrix has 7,680 regions.
+The region dominates the cost of the matrix. At depth 12 three quarters of
+its flip-flops hold the per-pixel phase and ToT of the twelve entries, and
+the full matrix has 7,680 regions. The synthesis figures of every block are
+in the README.
 
 Both tools pay per region instance, so the builds are arranged around it.
 
@@ -895,10 +891,13 @@ The formal proof reads the key, expiry and order checks straight from the
 entries in the same cycle. The synchronizer checks its fixed delay against
 a reset history rather than a sequence, which Verilator would step in every
 cycle. The test builds use Verilator with assertions on and random initial
-state. The chip runs in the top-level tests at 4 x 4, 8 x 4 and 4 x 8
-regions, the column unit tests go up to 80 rows and the event builder unit
+state. The top-level tests run from 4 x 4 regions up to the full 96 x 80.
+The builds of 48 x 40 regions and more, and the 96 x 4 and 4 x 80 corners,
+make the column a Verilator hierarchical block that every column instance
+shares. The column unit tests go up to 80 rows and the event builder unit
 tests up to 96 columns.
 
-There is no layout target in the Makefile yet. A 4 x 8 region slice is about
-80,000 flip-flops at depth 12. We plan to lay the region out once as a hard
-macro and assemble the slice from copies with its column readouts.
+``make pnr`` lays the region out once as a hard macro and assembles the
+4 x 8 region slice from copies of it with the column readouts. The periphery
+units are laid out one by one, because together they are far past 40,000
+cells.

@@ -33,8 +33,9 @@ First review
      - All triggers of a frame leave the decoder together in the cycle after
        the frame is decoded, each with its crossing number.
      - top-level ``empty_latency_4x4``, ``empty_latency_4x8`` and the
-       8 x 4 run, all four positions at all nine phases. They pass with a
-       constant 29 cycles at 4 x 4.
+       ``empty_latency`` runs of the parameter corners and the full size, all
+       four positions at all nine phases. They pass with a constant 29 cycles
+       at 4 x 4.
    * - After a latency increase, a clear or a reset, triggers select crossings
        that expired or were already offered, and read out as unflagged empty
        events.
@@ -55,14 +56,16 @@ First review
      - high
      - A hit is a leading edge of the driven waveform. The front-end model
        drives the OR of overlapping pulses and expects one merged hit.
-     - top-level ``exact_*`` runs, which drive overlapping pulses. They pass.
-       The rate test at 48 x 40 regions is not built yet.
+     - top-level ``exact_*`` runs, which drive overlapping pulses, and the
+       rate point ``rate_48x40``. They pass.
    * - A 4 x 8 region slice is about 150,000 cells, past what these machines
        route.
      - high
      - The region is laid out as a hard macro and the slice is assembled from
        copies, or the units are laid out one by one.
-     - ``make pnr`` is not built yet.
+     - ``make pnr``, which hardens the region as a macro for the slice and
+       lays out the periphery unit by unit. The slice has no layout result
+       yet.
    * - The event header needed more than 64 bits.
      - medium
      - Fixed budget of 2 + 32 + 6 + 7 + 6 + 11 bits.
@@ -78,7 +81,8 @@ First review
      - medium
      - A pairwise set of configurations per landing, the full sweep before a
        release.
-     - the build lists of ``make lint``, ``make elab`` and ``make test``.
+     - the build lists of ``make lint``, ``make elab`` and ``make test``, and
+       every corner in ``make sweep``.
 
 Second review
 -------------
@@ -308,8 +312,9 @@ before it has read the slot. As written, the plan prevents the wrong record.
 The failure the top-level test found must therefore come from logic or from
 the reference model not doing what the *Clear* subsection of the
 architecture's *Column readout and matrix fan-out* states, which this review
-cannot see. The run should stay in the suite as a known failure until its
-cause is found.
+cannot see. The cause was later found in the encoder's zero fill after an
+event cut by the clear (see the previous table), and ``clear_ahead_4x4``
+passes.
 
 .. list-table::
    :header-rows: 1
@@ -331,7 +336,9 @@ cause is found.
      - The specification states that after an extra strobe in cycle ``s``,
        with the next regular strobe in cycle ``r``, hits up to cycle
        ``r + 8`` (at most ``s + 16``) may be wrong and hits from ``r + 9``
-       on are exact. The reference model uses the same window.
+       on are exact. The reference model stops with a model error on an edge
+       within nine cycles of the extra strobe, so the tests keep the front
+       end quiet around it.
      - A top-level strobe-error run that puts the extra strobe at each of
        the eight offsets and fires one pixel in every cycle up to ``r + 18``.
        Not written yet.
@@ -345,9 +352,9 @@ cause is found.
        crossing is a data event with its hits in the specification, and an
        incomplete event without them in the design.
      - low
-     - The specification counts only crossings that contain a phase-1
-       cycle among the 16 of a clear. Only a strobe error makes a crossing
-       without one. The reference model uses the same count.
+     - The specification counts a crossing of the clear only if the crossing
+       before it has a phase-1 cycle, which only a strobe error can prevent.
+       The reference model still counts every crossing.
      - A top-level clear run with an extra strobe one cycle after a regular
        one inside the clear and a trigger that selects the first crossing
        after it. Not written yet.
