@@ -280,10 +280,9 @@ Cycles are counted from the item's or marker's cycle at the matrix input.
 
 Column contract (``sgr_column``). The match bits of a trigger item that
 entered the matrix in cycle ``m`` are counted into ``o_col_count`` in cycle
-``m + MATCH_COUNT_DELAY``, with ``o_count_valid``. The column reads one slot at
-a time in slot order, up to the newest matched slot, and ``o_col_passed`` is
-the slot pointer (slot plus wrap bit) below which every record is in the
-column FIFO. Records leave the FIFO in slot order. Next to the head
+``m + MATCH_COUNT_DELAY``, with ``o_count_valid``. Every record of the slots
+below ``o_col_passed`` is in the column FIFO, and records leave the FIFO in
+slot order. Next to the head
 (``o_valid``, ``o_record``) the column shows the valid bit and the slot of
 the entry behind it (``o_next_valid``, ``o_next_slot``), straight from the
 FIFO registers, so that the event builder can pop a column on consecutive

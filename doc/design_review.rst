@@ -312,9 +312,8 @@ before it has read the slot. As written, the plan prevents the wrong record.
 The failure the top-level test found must therefore come from logic or from
 the reference model not doing what the *Clear* subsection of the
 architecture's *Column readout and matrix fan-out* states, which this review
-cannot see. The cause was later found in the encoder's zero fill after an
-event cut by the clear (see the previous table), and ``clear_ahead_4x4``
-passes.
+cannot see. The cause was later found in the encoder, as the previous table
+records, and ``clear_ahead_4x4`` passes.
 
 .. list-table::
    :header-rows: 1

@@ -523,10 +523,8 @@ Not covered here
 Truncation past 1,024 records is reached only by ``truncation_48x40``, which
 fails at present and is listed in ``dv/known_failures``. Strobe errors and
 dropped register reads are predicted by the model and checked (strobe_errors,
-monitoring). Three cases stay model errors, so the tests keep clear of them:
-a trigger that may find the event queue full outside PRBS mode, a
-PIXCFG_DATA read while the reply FIFO may fill, and hits near an extra strobe
-(see Bounds). No test puts an extra strobe at each of its eight offsets or
+monitoring). The cases that the Bounds table makes model errors are kept
+out of the tests. No test puts an extra strobe at each of its eight offsets or
 inside a clear, the two strobe cases of the design review. The model counts
 the 16 crossings of a clear without the specification's rule for a crossing
 that has no phase-1 cycle, so it would need that rule before such a test. The

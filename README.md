@@ -88,7 +88,7 @@ GNU make. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
 | Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
 | Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test` (`top.empty_latency_96x80`) |
 | Rate point at 48 x 40 regions, one lane, 0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 74,655 of 74,658 hits (99.996%) and no trigger dropped, lost or incomplete. The 3 missing hits met a full region buffer and their event carries the overflow flag. Lane payload use 72% | `make test` (`top.rate_48x40`) |
-| Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits (99.990%) and no trigger dropped, lost or incomplete. The 3 missing hits met a full region buffer and are flagged | `make test` (`top.rate_96x80`) |
+| Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits (99.990%), no trigger dropped, lost or incomplete, and the 3 missing hits flagged as overflow | `make test` (`top.rate_96x80`) |
 | Column burst at 96 x 80, one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,828 records as predicted, 34 events with the overflow flag and 10 dropped where the model allows a full slot table | `make test` (`top.column_burst_96x80`) |
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.8 with event padding) | `make test` (`encoder.smooth`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
