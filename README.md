@@ -176,13 +176,16 @@ of `dv/tests/top.runs`, the pairwise corners of `make test` included.
 ## What was run
 
 Every figure above was measured on the 8-core development machine by the
-make target named with it. Most of them are from the current RTL. These are
-not:
+make target named with it. These come from an older state of the RTL or
+from a partial run:
 
 - The 96 x 80 runs and the 48 x 40 rate point last ran before the event
   builder and hit encoder changed how a clear cuts an event. None of them
   issues a clear.
-- `make gate` ran on the netlist of the RTL before that change.
+- `make gate` ran on the netlist of the RTL before that change, and the
+  formal results were recorded before it too (it touched the event builder).
+- The mutant figure is from the table before M35 replaced M14, whose line
+  had gone.
 - The coverage figures were merged without the 48 x 40 runs, whose
   cover-only build had not finished.
 
