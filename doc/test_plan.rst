@@ -427,18 +427,19 @@ maximum latency of 63 (exact_hits), and at 4 x 8 regions with four lanes
 regions with 16-entry buffers and three lanes.
 
 The rate point runs at 48 x 40 regions with one lane (rate and truncation),
-and the full size at 96 x 80 regions with four lanes (rate with 200
-triggers, empty_latency and column_burst), both with 12-entry buffers and a
-maximum latency of 511. Each of these has one build, shared by its runs. A flat Verilator build pays for
-every region instance on its own, and at 48 x 40 it wrote 667 MB of C++ and
-held 4.3 GB before its compilation was stopped. These two builds, and the
-96 x 4 and 4 x 80 corners below, therefore take ``dv/tests/hier.vc``, which
-makes ``sgr_column`` a hierarchical block. Every column shares one library of
-its regions, so adding columns costs little. The file passes an empty parameters file as
-well, because Verilator 5.052 uses the block's library in place of its
-parameterized instances only when one is given, and otherwise builds the
-column flat without a warning. With the block in use the top-level C++ calls
-the column library (``Vsgr_column_*``) and contains no region.
+and the full size at 96 x 80 regions with four lanes (rate with 200 triggers,
+empty_latency and column_burst), both with 12-entry buffers and a maximum
+latency of 511. Each of these has one build, shared by its runs. A flat
+Verilator build pays for every region instance on its own, and at 48 x 40 it
+wrote 667 MB of C++ and held 4.3 GB before its compilation was stopped. These
+two builds, and the 96 x 4 and 4 x 80 corners below, therefore take
+``dv/tests/hier.vc``, which makes ``sgr_column`` a hierarchical block. Every
+column shares one library of its regions, so adding columns costs little. The
+file passes an empty parameters file as well, because Verilator 5.052 uses the
+block's library in place of its parameterized instances only when one is
+given, and otherwise builds the column flat without a warning. With the block
+in use the top-level C++ calls the column library (``Vsgr_column_*``) and
+contains no region.
 
 A run can carry ``timeout=SECONDS`` among its arguments, which the runner
 takes as its own time limit instead of passing it on, and
@@ -474,9 +475,9 @@ Regions     Buffer depth Lanes MAX_LATENCY
 ``make sweep`` runs every corner of ``dv/tests/top.runs``, these five
 included. The others are the remaining minimum and maximum combinations, and
 two and three lanes at every size, 97 runs on 49 builds in all, 13 of the
-builds at 96 x 80. ``SWEEP`` narrows it by a pattern
-of the run names (for example ``SWEEP='_(4x4|96x4|4x80)_'``), because the
-96 x 80 corners take far longer than the others. The sweep is not part of CI.
+builds at 96 x 80. ``SWEEP`` narrows it by a pattern of the run names (for
+example ``SWEEP='_(4x4|96x4|4x80)_'``), because the 96 x 80 corners take far
+longer than the others. The sweep is not part of CI.
 
 Rate point
 ~~~~~~~~~~
