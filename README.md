@@ -93,7 +93,7 @@ GNU make. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.8 with event padding) | `make test` (`encoder.smooth`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
 | Line and branch coverage of `rtl/` | at least 90% of each | 99.2% of lines (975 of 983) and 99.4% of branches (791 of 796) over the 121 instrumented runs. Every file is at 100% except `sgr_config.sv` (98.2%) and `sgr_ttc.sv` (95.4% of lines, 96.8% of branches) | `make test`, then `scripts/coverage.py` without the 48 x 40 runs |
-| Cover points of the test plan | every one hit | 101 of 103. The two truncation points are reached only by `top.truncation_48x40`, which was left out of this merge | as above |
+| Cover points of the test plan | every one hit | 101 of 103. The two truncation points are reached only by `top.truncation_48x40` | as above |
 | Formal proofs at small sizes | every proof passes, bounded ones with their depth | 11 of 11 tasks pass in 174 s on two jobs. The region buffer, column, trigger control (slot ring, queue order, V window), event builder and decoder are proved by k-induction, the other trigger control assertions to 10 cycles, and lock loss is reached by a cover | `make formal` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | clean, 749 s and 9.7 GB | `make lint-full` |
