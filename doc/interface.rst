@@ -597,12 +597,20 @@ reply if one is waiting, and otherwise is idle.
 
 Register-read replies wait in an 8-entry FIFO. The reply to a read decoded
 in cycle ``d`` carries the value that the register or counter holds in cycle
-``d + 1`` and enters the FIFO in cycle ``d + 2``. If the FIFO holds 8 replies
-at that point, the reply is dropped and counted in ``CNT_REPLY_DROPS``, even
-when a reply leaves the FIFO in the same cycle. A PIXCFG_DATA read enters the
-FIFO only when its last shift is done, within the 512 cycles of the access.
-If the FIFO is full then, its reply is dropped, but the chain has been
-shifted all the same.
+``d + 1`` and enters the FIFO in cycle ``d + 2``, so the first frame that can
+take it is one filled in cycle ``d + 3``. If the FIFO holds 8 replies at that
+point, the reply is dropped, even when a reply leaves the FIFO in the same
+cycle. The drop is counted in ``CNT_REPLY_DROPS``, which holds it from cycle
+``d + 4``.
+
+A PIXCFG_DATA read enters the FIFO only when its last shift is done. Its 16
+shifts are 32 cycles apart, so when the previous pixel configuration access
+and any capture ended at least 32 cycles before the read is decoded in cycle
+``d``, the reply enters in cycle ``d + 485``. Closer to an earlier access it
+enters up to 31 cycles later. When the reply of an ordinary read enters in
+the same cycle, that one goes first and the PIXCFG_DATA reply follows in the
+next cycle. If the FIFO is full when the PIXCFG_DATA reply enters, it is
+dropped, but the chain has been shifted all the same.
 
 A frame takes its reply or its counter value when the framer fills it, which
 is ``7 - l`` cycles before the lane byte that carries the frame's first bit
