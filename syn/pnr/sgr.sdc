@@ -16,10 +16,20 @@ set io_max [expr {0.30 * $clk_period}]
 set io_min 0.0
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+# The neighbouring flops hang on the same balanced clock tree as ours, so
+# they see the edge when our flops do, about 40 to 100 ps after our clock
+# port depending on the block and the corner. Every port delay is
+# therefore taken from the clock pin of one of our own flops (any will do
+# within the tree's skew, so the first). Once the tree is built, that
+# moves the port timing by the insertion delay at each corner, and before
+# it the ideal clock adds nothing. Timed from the clock port instead,
+# every input would need hold buffers for the whole insertion delay.
+set reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay -max $io_max -clock core_clock -reference_pin $reference $data_inputs
+set_input_delay -min $io_min -clock core_clock -reference_pin $reference $data_inputs
+set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
 
 # Port drive and load, a small buffer and a few gate inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
