@@ -24,7 +24,15 @@ set data_inputs [all_inputs -no_clocks]
 # moves the port timing by the insertion delay at each corner, and before
 # it the ideal clock adds nothing. Timed from the clock port instead,
 # every input would need hold buffers for the whole insertion delay.
-set reference [lindex [all_registers -clock_pins] 0]
+# The reference must be a library flop. A region macro of the slice also
+# counts as a register, but its clock pin lies ahead of the macro's own
+# tree, so it would put the neighbours' edge too early.
+foreach pin [all_registers -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
 
 set_input_delay -max $io_max -clock core_clock -reference_pin $reference $data_inputs
 set_input_delay -min $io_min -clock core_clock -reference_pin $reference $data_inputs
