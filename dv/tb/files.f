@@ -1,3 +1,4 @@
+dv/tb/testbench.vlt
 -f rtl/sgr_top.f
 +incdir+dv/tests
 dv/tb/sgr_tb_pkg.sv

@@ -80,6 +80,7 @@ module sgr_cmd_bfm
   // Frame construction
   function automatic tb_frame_t make_frame(input tb_frame_kind_e kind, input int unsigned first_value,
                                            input int unsigned second_value);
+    /*verilator no_inline_task*/
     tb_frame_t frame;
     frame.kind = kind;
     frame.first = tb_symbol(first_value);
@@ -94,6 +95,7 @@ module sgr_cmd_bfm
   endfunction
 
   function automatic tb_frame_t make_trigger(input bit [3:0] pattern, input bit [3:0] tag, input bit bcr);
+    /*verilator no_inline_task*/
     tb_frame_t frame;
     frame = make_frame(FR_TRIGGER, int'(pattern), int'({bcr, tag}));
     frame.pattern = pattern;
@@ -111,6 +113,7 @@ module sgr_cmd_bfm
   endtask
 
   task automatic send_trigger(input bit [3:0] pattern, input bit [3:0] tag, input bit bcr);
+    /*verilator no_inline_task*/
     if (pattern == 0) begin
       $error("cmd_bfm: trigger with an empty pattern is a no-op frame");
     end
@@ -118,35 +121,43 @@ module sgr_cmd_bfm
   endtask
 
   task automatic send_sync(input int unsigned n);
+    /*verilator no_inline_task*/
     repeat (n) pending.push_back(make_frame(FR_SYNC, V_SYNC, V_SYNC_SECOND));
   endtask
 
   task automatic send_noop();
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_NOOP, 0, 0));
   endtask
 
   task automatic send_bcr();
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_BCR, V_BCR, 0));
   endtask
 
   task automatic send_ecr();
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_ECR, V_ECR, 0));
   endtask
 
   task automatic send_clear();
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_CLEAR, V_CLEAR, 0));
   endtask
 
   task automatic send_inject();
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_INJECT, V_INJECT, 0));
   endtask
 
   task automatic send_gpulse(input bit [4:0] targets);
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_GPULSE, V_GPULSE, int'(targets)));
   endtask
 
   // A write frame and its four continuations, data bits 15:12 first
   task automatic send_write(input bit [4:0] addr, input bit [15:0] data);
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_WRREG, V_WRREG, int'(addr)));
     for (int i = 0; i < 4; i++) begin
       pending.push_back(make_frame(FR_CONT, V_CONT0 + i, int'(data[15-4*i-:4])));
@@ -154,10 +165,12 @@ module sgr_cmd_bfm
   endtask
 
   task automatic send_read(input bit [4:0] addr);
+    /*verilator no_inline_task*/
     pending.push_back(make_frame(FR_RDREG, V_RDREG, int'(addr)));
   endtask
 
   task automatic send_raw(input bit [7:0] first, input bit [7:0] second);
+    /*verilator no_inline_task*/
     tb_frame_t frame;
     frame = make_frame(FR_RAW, 0, 0);
     frame.first = first;
@@ -167,6 +180,7 @@ module sgr_cmd_bfm
 
   // Crossing of the n0 of the next frame still open for trigger_at
   function automatic longint next_frame_crossing();
+    /*verilator no_inline_task*/
     longint base;
     if (i_crossing < 0) begin
       base = 0;
@@ -182,6 +196,7 @@ module sgr_cmd_bfm
 
   // Crossing of n0 of the frame that will carry crossing t, with no further slips
   function automatic longint frame_crossing_of(input longint t);
+    /*verilator no_inline_task*/
     longint next;
     next = next_frame_crossing();
     if (t < next) begin
@@ -192,6 +207,7 @@ module sgr_cmd_bfm
 
   // A trigger at exactly crossing t; triggers whose crossings share a frame are merged into it
   task automatic trigger_at(input longint unsigned crossing, input bit [3:0] tag, input bit bcr = 1'b0);
+    /*verilator no_inline_task*/
     trigger_request_t request;
     if (longint'(crossing) < next_frame_crossing()) begin
       $error("cmd_bfm: trigger_at(%0d) is too late, next frame starts at crossing %0d", crossing,

@@ -71,6 +71,7 @@ module sgr_fe_bfm
   end
 
   function automatic int unsigned pixel_index(int unsigned col, int unsigned row, int unsigned pixel);
+    /*verilator no_inline_task*/
     return 16 * (col * REGION_ROWS + row) + pixel;
   endfunction
 
@@ -95,6 +96,7 @@ module sgr_fe_bfm
   endtask
 
   task automatic pulse_at_cycle(int unsigned index, longint unsigned start, int unsigned length);
+    /*verilator no_inline_task*/
     if (length == 0) return;
     if (start <= now_cycle || start <= prepared_cycle)
       $fatal(1, "fe_bfm: pulse on pixel %0d at cycle %0d is not in the future (now %0d, prepared up to %0d)", index,
@@ -107,6 +109,7 @@ module sgr_fe_bfm
   // One pulse on one pixel from the given crossing and phase, length in cycles
   task automatic drive_pulse(int unsigned col, int unsigned row, int unsigned pixel, longint crossing,
                              int unsigned phase, int unsigned length);
+    /*verilator no_inline_task*/
     if (col >= REGION_COLS || row >= REGION_ROWS || pixel >= 16 || phase >= PHASES)
       $fatal(1, "fe_bfm: bad pulse col %0d row %0d pixel %0d phase %0d", col, row, pixel, phase);
     pulse_at_cycle(pixel_index(col, row, pixel), cycle_of(crossing, phase), length);
@@ -115,6 +118,7 @@ module sgr_fe_bfm
   // A cluster: one pulse per set bit of the hitmap, each with its own phase and length
   task automatic drive_cluster(int unsigned col, int unsigned row, bit [15:0] hitmap, longint crossing,
                                int unsigned phase[16], int unsigned length[16]);
+    /*verilator no_inline_task*/
     for (int p = 0; p < 16; p++) if (hitmap[p]) drive_pulse(col, row, p, crossing, phase[p], length[p]);
   endtask
 
@@ -211,10 +215,13 @@ module sgr_fe_bfm
     if (i_rst_n === 1'b1 && inject_answer !== i_inject)
       $fatal(1, "fe_bfm: o_inject changed at cycle %0d without returning to zero, which the model does not follow",
              now_cycle);
+    // Both loops stay rolled, because unrolled they copy the body once per pixel
     if (|i_inject) begin
       for (int unsigned word = 0; word < PIXELS / 16; word++) begin
+        /*verilator unroll_disable*/
         if (i_inject[16*word+:16] != 16'd0) begin
           for (int unsigned p = 0; p < 16; p++) begin
+            /*verilator unroll_disable*/
             if (i_inject[16*word+p]) begin
               automatic int index = int'(16 * word + p);
               automatic int ended[$] = falling.find_first_index(x) with (x == index);

@@ -88,11 +88,13 @@ package sgr_tb_pkg;
   };
 
   function automatic bit [7:0] tb_symbol(input int unsigned value);
+    /*verilator no_inline_task*/
     return TB_SYMBOLS[value%32];
   endfunction
 
   // Decoded value of a symbol byte, or -1 when it is not in the table
   function automatic int tb_symbol_value(input bit [7:0] symbol);
+    /*verilator no_inline_task*/
     for (int value = 0; value < 32; value++) begin
       if (TB_SYMBOLS[value] == symbol) begin
         return value;

@@ -58,19 +58,23 @@ endtask
 
 // Register access through the command link
 task automatic write_reg(bit [4:0] addr, bit [15:0] data);
+  /*verilator no_inline_task*/
   u_cmd.send_write(addr, data);
 endtask
 
 task automatic read_reg(bit [4:0] addr);
+  /*verilator no_inline_task*/
   u_cmd.send_read(addr);
 endtask
 
 task automatic read_counters();
+  /*verilator no_inline_task*/
   for (int addr = 16; addr <= 28; addr++) read_reg(5'(addr));
 endtask
 
 // Tag of the frame that will carry crossing t, so that triggers sharing a frame agree
 function automatic bit [3:0] tag_for(longint t);
+  /*verilator no_inline_task*/
   longint c0 = u_cmd.frame_crossing_of(t);
   return 4'((c0 / 4) % 16);
 endfunction
@@ -79,6 +83,7 @@ endfunction
 bit reserved_frames[longint];
 
 task automatic trigger(longint t);
+  /*verilator no_inline_task*/
   if (reserved_frames.exists(u_cmd.frame_crossing_of(t))) return;
   u_cmd.trigger_at(longint'(t), tag_for(t));
 endtask
@@ -87,6 +92,7 @@ endtask
 // it may span regions. Phases are one value or that value plus one, and
 // lengths give every ToT from 0 to beyond saturation.
 task automatic random_cluster(longint at);
+  /*verilator no_inline_task*/
   int unsigned x = $urandom_range(REGION_COLS * 4 - 1);
   int unsigned y = $urandom_range(REGION_ROWS * 4 - 1);
   int unsigned base_phase = $urandom_range(8);
@@ -108,6 +114,7 @@ task automatic random_cluster(longint at);
 endtask
 
 function automatic int unsigned random_length();
+  /*verilator no_inline_task*/
   case ($urandom_range(9))
     0: return $urandom_range(1, 8);
     1: return $urandom_range(140, 200);
@@ -117,6 +124,7 @@ endfunction
 
 // Hits, frames and received events of this epoch into the model and scoreboard
 task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = NEVER, bit with_replies = 1);
+  /*verilator no_inline_task*/
   tb_event_t got[$];
   tb_service_t services[$];
   longint unsigned header_cycles[$];
@@ -146,6 +154,7 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = N
 endtask
 
 task automatic load_model();
+  /*verilator no_inline_task*/
   model.reset(epoch_crossing0_cycle);
   for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) model.add_hit(u_fe.hits[n]);
   for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) model.add_frame(u_cmd.log[n]);
@@ -199,6 +208,7 @@ task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1,
 endtask
 
 task automatic check_link_clean();
+  /*verilator no_inline_task*/
   if (u_rx.errors != 0)
     $fatal(1, "FAIL [%s seed %0d] cycle %0d: lane receiver reported %0d errors, last: %s", setup, seed, cycle,
            u_rx.errors, u_rx.last_error);
