@@ -217,11 +217,11 @@ module sgr_fe_bfm
              now_cycle);
     // Both loops stay rolled, because unrolled they copy the body once per pixel
     if (|i_inject) begin
+      /*verilator unroll_disable*/
       for (int unsigned word = 0; word < PIXELS / 16; word++) begin
-        /*verilator unroll_disable*/
         if (i_inject[16*word+:16] != 16'd0) begin
+          /*verilator unroll_disable*/
           for (int unsigned p = 0; p < 16; p++) begin
-            /*verilator unroll_disable*/
             if (i_inject[16*word+p]) begin
               automatic int index = int'(16 * word + p);
               automatic int ended[$] = falling.find_first_index(x) with (x == index);

@@ -154,6 +154,7 @@ module sgr_lane_rx
   endfunction
 
   function automatic void restart_all();
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < N_LANES; lane++) begin
       restart_lane(lane);
     end
@@ -292,6 +293,7 @@ module sgr_lane_rx
           return;
         end
         ok = 1'b1;
+        /*verilator unroll_disable*/
         for (int block = 0; block < LOCK_BLOCKS; block++) begin
           if (!header_valid(header_at(lane, read_ptr[lane] + longint'(block * FRAME_BITS)))) begin
             ok = 1'b0;
@@ -317,6 +319,7 @@ module sgr_lane_rx
         return;
       end
       header = header_at(lane, read_ptr[lane]);
+      /*verilator unroll_disable*/
       for (int i = 0; i < PAYLOAD_BITS; i++) begin
         scrambled = lane_bit(lane, read_ptr[lane] + 2 + longint'(i));
         payload[63-i] = scrambled ^ descrambler[lane][38] ^ descrambler[lane][57];
@@ -540,6 +543,7 @@ module sgr_lane_rx
     if (event_bad) begin
       return;
     end
+    /*verilator unroll_disable*/
     for (int i = 63; i >= 0; i--) begin
       stream.push_back(word[i]);
     end
@@ -659,6 +663,7 @@ module sgr_lane_rx
 
     // Hitmap: rows 0-1 and 2-3, then column pairs, then rows, then pixels
     if (!fetch_node(root)) return DECODE_MORE;
+    /*verilator unroll_disable*/
     for (int half = 0; half < 2; half++) begin
       if (root[half]) begin
         if (!fetch_node(pairs)) return DECODE_MORE;
@@ -684,12 +689,14 @@ module sgr_lane_rx
     if (!fetch(1, shared)) return DECODE_MORE;
     if (shared == 0) begin
       if (!fetch(4, value)) return DECODE_MORE;
+      /*verilator unroll_disable*/
       for (int p = 0; p < 16; p++) begin
         if (record.hitmap[p]) begin
           record.phase[p] = 4'(value);
         end
       end
     end else begin
+      /*verilator unroll_disable*/
       for (int p = 0; p < 16; p++) begin
         if (record.hitmap[p]) begin
           if (!fetch(4, value)) return DECODE_MORE;
@@ -699,6 +706,7 @@ module sgr_lane_rx
     end
 
     // ToT
+    /*verilator unroll_disable*/
     for (int p = 0; p < 16; p++) begin
       if (record.hitmap[p]) begin
         if (!fetch(4, value)) return DECODE_MORE;
@@ -710,6 +718,7 @@ module sgr_lane_rx
     fired = 0;
     value = 0;
     b = 1;
+    /*verilator unroll_disable*/
     for (int p = 0; p < 16; p++) begin
       if (record.hitmap[p]) begin
         if (fired != 0 && int'(record.phase[p]) != value) begin
@@ -739,6 +748,8 @@ module sgr_lane_rx
       restart_all();
       logical_frames = 0;
     end else begin
+      // The receiver's loops stay rolled, which keeps one copy of it in the build
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < N_LANES; lane++) begin
         if (prbs_mode) begin
           check_prbs(lane, i_lane_data[8*lane+:8]);

@@ -221,6 +221,7 @@ task automatic random_traffic(longint first, longint last, int unsigned latency,
   for (longint c = first; c < last; c++) begin
     bit busy = 0;
     wait_crossing(c - 3);
+    /*verilator unroll_disable*/
     for (int unsigned region = 0; region < REGION_COLS * REGION_ROWS; region++) begin
       if ($urandom_range(999) < cluster_permille) begin
         random_cluster(c);
