@@ -46,12 +46,23 @@ package sgr_model_pkg;
   localparam int unsigned FLIGHT_MARGIN = 300;
   localparam int unsigned COUNTER_MARGIN = 60;
 
-  // A read decoded in d meets the reply FIFO in d + 2. A reply leaves the
-  // FIFO less than REPLY_FLIGHT cycles before the receiver has its frame, and
-  // a PIXCFG_DATA reply enters it within PIXCFG_REPLY_CYCLES of its read.
+  // A read decoded in d meets the reply FIFO in d + 2, and a PIXCFG_DATA
+  // reply enters it within PIXCFG_REPLY_CYCLES of its read. A reply leaves
+  // the FIFO when its frame is filled, FILL_LEAD - l cycles before the frame's
+  // first byte on lane l, and every frame's last byte follows its first by
+  // FRAME_LAST_BYTE cycles.
   localparam longint unsigned REPLY_ENTRY_DELAY = 2;
-  localparam longint unsigned REPLY_FLIGHT = 100;
   localparam longint unsigned PIXCFG_REPLY_CYCLES = 514;
+  localparam longint unsigned FILL_LEAD = 7;
+  localparam longint unsigned FRAME_LAST_BYTE = 8;
+
+  // The receiver looks 32 frames ahead for block lock when PRBS mode ends,
+  // so it may take the first frames after that late.
+  localparam longint unsigned RELOCK_CYCLES = 600;
+
+  // CNT_REPLY_DROPS may show a drop a few cycles after it. Reads are a
+  // command frame apart, so only a PIXCFG_DATA drop can come that close.
+  localparam longint unsigned DROP_COUNT_MARGIN = 4;
 
   // A pixel configuration load decoded in cycle d is in force for edges from
   // cycle d + LOAD_EDGE_DELAY on, for the hit-OR of a crossing whose next
@@ -124,6 +135,8 @@ package sgr_model_pkg;
     int unsigned latency_rejects;
     bit after_clear;
     longint unsigned clear_cycle;
+    int unsigned lanes;
+    longint unsigned link_restart;
   } exp_reply_t;
 
   typedef struct {
@@ -996,6 +1009,8 @@ package sgr_model_pkg;
           reply.dont_care = data_known != 16'hFFFF;
         end
       end
+      reply.lanes = n_lanes;
+      reply.link_restart = NEVER;
       reply.cmd_errors = cmd_errors;
       reply.lock_losses = lock_losses;
       reply.latency_rejects = latency_rejects;
@@ -1544,8 +1559,33 @@ package sgr_model_pkg;
              flushed_crossing > crossing_of(headers[k+1]) + 1;
     endfunction
 
+    // Active lanes from a cycle on, at most
+    function int unsigned lanes_from(longint unsigned cycle);
+      bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle);
+      int unsigned lanes = int'(ctrl[1:0]) + 1;
+      foreach (ctrl_changes[n]) begin
+        if (ctrl_changes[n].cycle > cycle && int'(ctrl_changes[n].value[1:0]) + 1 > lanes)
+          lanes = int'(ctrl_changes[n].value[1:0]) + 1;
+      end
+      return (lanes > n_lanes) ? n_lanes : lanes;
+    endfunction
+
+    // Decode of the first write that ends PRBS mode from a cycle on
+    function longint unsigned prbs_end_from(longint unsigned cycle);
+      bit [15:0] ctrl = value_at(ctrl_changes, 16'(n_lanes - 1), cycle);
+      bit on = ctrl[2];
+      foreach (ctrl_changes[n]) begin
+        if (ctrl_changes[n].cycle <= cycle) continue;
+        if (on && !ctrl_changes[n].value[2]) return ctrl_changes[n].cycle;
+        on = ctrl_changes[n].value[2];
+      end
+      return NEVER;
+    endfunction
+
     function void settle_replies();
       foreach (replies[n]) begin
+        replies[n].lanes = lanes_from(replies[n].decode_cycle);
+        replies[n].link_restart = prbs_end_from(replies[n].decode_cycle);
         replies[n].after_clear = 0;
         replies[n].clear_cycle = 0;
         foreach (counter_clears[c]) begin
@@ -1644,112 +1684,190 @@ package sgr_model_pkg;
 
   // ==== Reply FIFO ====
 
-  // A read finds the reply FIFO full when eight earlier replies are held two
-  // cycles after its decode. The arrival of each reply bounds when it left,
-  // so each read is kept, dropped or either. Reads are taken in order, each
-  // against the outcome seen for the earlier ones, and a read that may go
-  // either way takes the outcome that the stream shows. Read n gets match[n],
-  // the index of its reply in got, or -1 when it was dropped. The first
-  // disagreement goes to mismatch, a case outside the model's bounds to
-  // model_error, and open counts the reads that could go either way.
-  function automatic void settle_reply_drops(inout exp_reply_t want[$], input tb_service_t got[$], output int match[$],
-                                             output string mismatch, output longint unsigned mismatch_cycle,
-                                             output string model_error, output int unsigned open);
-    longint unsigned arrival[$];
+  typedef enum int {
+    REPLY_KEPT,
+    REPLY_DROPPED,
+    REPLY_OPEN
+  } reply_fate_e;
+
+  // Cycles in which a reply may enter the FIFO and may leave it
+  typedef struct {
+    reply_fate_e fate;
+    longint unsigned entry_lo;
+    longint unsigned entry_hi;
+    longint unsigned fill_lo;
+    longint unsigned fill_hi;
+    int got_index;
+  } reply_track_t;
+
+  // Fill cycle of the frame that carried a reply, from the cycle in which the
+  // receiver had the frame's last byte. A frame that the receiver took at
+  // block lock after PRBS mode may be older than its receive cycle says.
+  function automatic void reply_fill(exp_reply_t want, tb_service_t got, output longint unsigned fill_lo,
+                                     output longint unsigned fill_hi);
+    longint unsigned first = (got.cycle >= FRAME_LAST_BYTE) ? got.cycle - FRAME_LAST_BYTE : 0;
+    fill_lo = (first >= FILL_LEAD) ? first - FILL_LEAD : 0;
+    fill_hi = fill_lo + want.lanes - 1;
+    if (want.link_restart != NEVER && fill_lo >= want.link_restart && fill_lo < want.link_restart + RELOCK_CYCLES)
+      fill_lo = want.link_restart;
+  endfunction
+
+  // Whether read n finds the FIFO full. Read j is surely held at the check
+  // when it is kept, entered before the check and left after it. A reply that
+  // leaves in the cycle of the check still counts.
+  function automatic reply_fate_e reply_fate(reply_track_t track[$], int n);
+    int unsigned sure = 0;
+    int unsigned maybe = 0;
+    longint unsigned check_lo = track[n].entry_lo;
+    longint unsigned check_hi = track[n].entry_hi;
+    foreach (track[j]) begin
+      if (j == n || track[j].fate == REPLY_DROPPED) continue;
+      if (track[j].fate == REPLY_KEPT && track[j].entry_hi < check_lo && track[j].fill_lo >= check_hi) sure++;
+      if (track[j].entry_lo <= check_hi && track[j].fill_hi >= check_lo) maybe++;
+    end
+    if (sure >= REPLY_FIFO_DEPTH) return REPLY_DROPPED;
+    if (maybe < REPLY_FIFO_DEPTH) return REPLY_KEPT;
+    return REPLY_OPEN;
+  endfunction
+
+  // Every read in decode order: kept, dropped, or open when the frames
+  // received so far cannot tell. Replies leave in read order, except that a
+  // PIXCFG_DATA reply enters only when its shifts end and can be overtaken,
+  // so those are matched among themselves. A kept reply that has not arrived
+  // by now left the FIFO no earlier than its frame could still arrive; now is
+  // NEVER once the stream is complete. The first disagreement goes to
+  // mismatch, and every read after an open one stays open.
+  function automatic void decide_replies(exp_reply_t want[$], tb_service_t got[$], longint unsigned now,
+                                         output reply_track_t track[$], output string mismatch,
+                                         output longint unsigned mismatch_cycle);
+    int replies_got[$];
     int pixcfg_got[$];
     int next_got = 0;
     int next_pixcfg = 0;
+    bit lost_order = 0;
     mismatch = "";
-    model_error = "";
     mismatch_cycle = 0;
-    open = 0;
-    match.delete();
-    foreach (got[g]) if (got[g].is_reply && got[g].addr == PIXCFG_DATA_ADDR) pixcfg_got.push_back(g);
+    track.delete();
+    foreach (got[g]) begin
+      if (!got[g].is_reply) continue;
+      if (got[g].addr == PIXCFG_DATA_ADDR) pixcfg_got.push_back(g);
+      else replies_got.push_back(g);
+    end
 
     foreach (want[n]) begin
-      int unsigned lower = 0;
-      int unsigned upper = 0;
-      int unsigned window = 0;
+      reply_track_t t;
       bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
-      longint unsigned check = want[n].decode_cycle + REPLY_ENTRY_DELAY;
-      for (int j = 0; j < n; j++) begin
-        longint unsigned entry = want[j].decode_cycle + ((want[j].addr == PIXCFG_DATA_ADDR) ? PIXCFG_REPLY_CYCLES : 0);
-        if (match[j] < 0 || arrival[j] < check) continue;
-        upper++;
-        if (entry < want[n].decode_cycle && arrival[j] > check + REPLY_FLIGHT) lower++;
-      end
+      t.fate = REPLY_OPEN;
+      t.entry_lo = want[n].decode_cycle + REPLY_ENTRY_DELAY;
+      t.entry_hi = pixcfg ? want[n].decode_cycle + PIXCFG_REPLY_CYCLES : t.entry_lo;
+      t.fill_lo = t.entry_lo;
+      t.fill_hi = NEVER;
+      t.got_index = -1;
+      track.push_back(t);
+    end
 
-      // A PIXCFG_DATA reply meets the FIFO when its shifts end, and these
-      // replies come in their own order.
-      if (pixcfg) begin
-        foreach (want[j]) begin
-          if (j == n || (j < n && match[j] < 0)) continue;
-          if (want[j].decode_cycle < check + PIXCFG_REPLY_CYCLES && (j > n || arrival[j] >= check)) window++;
-        end
-        if (window >= REPLY_FIFO_DEPTH && model_error == "")
-          model_error = $sformatf("PIXCFG_DATA read decoded in cycle %0d while the reply FIFO may fill",
-                                  want[n].decode_cycle);
-        if (next_pixcfg < pixcfg_got.size()) begin
-          match.push_back(pixcfg_got[next_pixcfg]);
-          arrival.push_back(got[pixcfg_got[next_pixcfg]].cycle);
-          next_pixcfg++;
-        end else begin
-          match.push_back(-1);
-          arrival.push_back(0);
+    foreach (want[n]) begin
+      bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
+      int g;
+      if (lost_order && !pixcfg) continue;
+      track[n].fate = reply_fate(track, n);
+      if (track[n].fate == REPLY_OPEN && !pixcfg) lost_order = 1;
+      if (track[n].fate != REPLY_KEPT) continue;
+
+      // its reply, or none yet
+      g = -1;
+      if (pixcfg && next_pixcfg < pixcfg_got.size()) g = pixcfg_got[next_pixcfg++];
+      if (!pixcfg && next_got < replies_got.size()) g = replies_got[next_got++];
+      if (g < 0) begin
+        if (now == NEVER) begin
+          track[n].fill_lo = NEVER;
           if (mismatch == "") begin
-            mismatch = $sformatf("reply to the PIXCFG_DATA read decoded in cycle %0d expected, none received",
-                                 want[n].decode_cycle);
+            mismatch = $sformatf("reply to the read of 0x%02h decoded in cycle %0d expected, none received",
+                                 want[n].addr, want[n].decode_cycle);
             mismatch_cycle = want[n].decode_cycle;
           end
+        end else if (want[n].link_restart == NEVER || now >= want[n].link_restart + RELOCK_CYCLES) begin
+          if (now > FRAME_LAST_BYTE + FILL_LEAD && now - FRAME_LAST_BYTE - FILL_LEAD + 1 > track[n].fill_lo)
+            track[n].fill_lo = now - FRAME_LAST_BYTE - FILL_LEAD + 1;
         end
         continue;
       end
-
-      while (next_got < got.size() && (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR)) next_got++;
-      if (lower < REPLY_FIFO_DEPTH && upper >= REPLY_FIFO_DEPTH) open++;
-      if (lower >= REPLY_FIFO_DEPTH) begin
-        match.push_back(-1);
-        arrival.push_back(0);
-      end else if (next_got < got.size() && got[next_got].addr == want[n].addr) begin
-        match.push_back(next_got);
-        arrival.push_back(got[next_got].cycle);
-        next_got++;
-      end else begin
-        match.push_back(-1);
-        arrival.push_back(0);
-        if (upper < REPLY_FIFO_DEPTH && mismatch == "") begin
-          mismatch = $sformatf("reply to the read of 0x%02h decoded in cycle %0d expected (at most %0d replies held), %s",
-                               want[n].addr, want[n].decode_cycle, upper,
-                               (next_got < got.size()) ? $sformatf("next reply from 0x%02h", got[next_got].addr) :
-                                                         "no more replies received");
-          mismatch_cycle = (next_got < got.size()) ? got[next_got].cycle : want[n].decode_cycle;
+      if (got[g].addr != want[n].addr) begin
+        if (mismatch == "") begin
+          mismatch = $sformatf("reply to the read of 0x%02h decoded in cycle %0d expected, seen a reply from 0x%02h",
+                               want[n].addr, want[n].decode_cycle, got[g].addr);
+          mismatch_cycle = got[g].cycle;
         end
+        lost_order = 1;
+        track[n].fate = REPLY_OPEN;
+        continue;
+      end
+      track[n].got_index = g;
+      reply_fill(want[n], got[g], track[n].fill_lo, track[n].fill_hi);
+      if (track[n].fill_hi < track[n].entry_lo && mismatch == "") begin
+        mismatch = $sformatf("reply from 0x%02h in cycle %0d left the FIFO before its read (decoded in cycle %0d) entered it",
+                             got[g].addr, got[g].cycle, want[n].decode_cycle);
+        mismatch_cycle = got[g].cycle;
       end
     end
-    for (; next_got < got.size(); next_got++) begin
-      if (!got[next_got].is_reply || got[next_got].addr == PIXCFG_DATA_ADDR) continue;
-      if (mismatch == "") begin
-        mismatch = $sformatf("reply from 0x%02h in cycle %0d matches no read, or its read found the FIFO full",
-                             got[next_got].addr, got[next_got].cycle);
-        mismatch_cycle = got[next_got].cycle;
-      end
+
+    // replies with no read left to take them
+    if (!lost_order && next_got < replies_got.size() && mismatch == "") begin
+      mismatch = $sformatf("reply from 0x%02h in cycle %0d matches no read, or its read found the FIFO full",
+                           got[replies_got[next_got]].addr, got[replies_got[next_got]].cycle);
+      mismatch_cycle = got[replies_got[next_got]].cycle;
     end
     if (next_pixcfg < pixcfg_got.size() && mismatch == "") begin
-      mismatch = $sformatf("%0d PIXCFG_DATA replies received for %0d reads", pixcfg_got.size(), next_pixcfg);
+      mismatch = $sformatf("%0d PIXCFG_DATA replies received for %0d kept reads", pixcfg_got.size(), next_pixcfg);
       mismatch_cycle = got[pixcfg_got[next_pixcfg]].cycle;
     end
+  endfunction
 
-    // CNT_REPLY_DROPS counts the dropped reads, within the counter margin of each read
+  // Replies that the received frames say must arrive, for a drain that waits for them
+  function automatic int unsigned replies_expected(exp_reply_t want[$], tb_service_t got[$], longint unsigned now);
+    reply_track_t track[$];
+    string mismatch;
+    longint unsigned mismatch_cycle;
+    int unsigned kept = 0;
+    decide_replies(want, got, now, track, mismatch, mismatch_cycle);
+    foreach (track[n]) if (track[n].fate == REPLY_KEPT) kept++;
+    return kept;
+  endfunction
+
+  // The complete stream against the reads. Read n gets match[n], the index
+  // of its reply in got, or -1 when it was dropped. A read that the frames
+  // cannot settle goes to model_error.
+  function automatic void settle_reply_drops(inout exp_reply_t want[$], input tb_service_t got[$], output int match[$],
+                                             output string mismatch, output longint unsigned mismatch_cycle,
+                                             output string model_error);
+    reply_track_t track[$];
+    model_error = "";
+    match.delete();
+    decide_replies(want, got, NEVER, track, mismatch, mismatch_cycle);
+    foreach (track[n]) begin
+      match.push_back(track[n].got_index);
+      if (track[n].fate != REPLY_OPEN) continue;
+      if (model_error == "" && mismatch == "")
+        model_error = $sformatf("the read of 0x%02h decoded in cycle %0d may or may not find the reply FIFO full",
+                                want[n].addr, want[n].decode_cycle);
+    end
+
+    // CNT_REPLY_DROPS in the cycle after each read's decode, since the last counter clear
     foreach (want[n]) begin
+      longint unsigned at = want[n].decode_cycle + 1;
       if (want[n].addr != 5'(16 + CNT_REPLY_DROPS)) continue;
-      for (int j = 0; j < n; j++) begin
-        longint unsigned at = want[j].decode_cycle;
-        if (match[j] >= 0 || at >= want[n].decode_cycle) continue;
-        if (want[n].after_clear && at + COUNTER_MARGIN < want[n].clear_cycle) continue;
-        if (at + COUNTER_MARGIN < want[n].decode_cycle &&
-            (!want[n].after_clear || at > want[n].clear_cycle + COUNTER_MARGIN))
-          want[n].lo++;
-        want[n].hi++;
+      want[n].lo = 0;
+      want[n].hi = 0;
+      foreach (track[j]) begin
+        bit counted_lo;
+        bit counted_hi;
+        if (track[j].fate == REPLY_KEPT) continue;
+        counted_lo = track[j].fate == REPLY_DROPPED && track[j].entry_hi + DROP_COUNT_MARGIN <= at &&
+                     (!want[n].after_clear || track[j].entry_lo > want[n].clear_cycle + DROP_COUNT_MARGIN);
+        counted_hi = track[j].entry_lo <= at &&
+                     (!want[n].after_clear || track[j].entry_hi + DROP_COUNT_MARGIN > want[n].clear_cycle);
+        if (counted_lo && want[n].lo != 16'hFFFF) want[n].lo++;
+        if (counted_hi && want[n].hi != 16'hFFFF) want[n].hi++;
       end
     end
   endfunction

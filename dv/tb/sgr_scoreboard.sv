@@ -13,7 +13,6 @@ package sgr_scoreboard_pkg;
     int unsigned records_checked;
     int unsigned replies_checked;
     int unsigned replies_dropped;
-    int unsigned replies_open;
     int unsigned dropped_seen;
     int unsigned incomplete_seen;
     int unsigned overflow_seen;
@@ -206,11 +205,9 @@ package sgr_scoreboard_pkg;
       string mismatch;
       longint unsigned mismatch_cycle;
       string model_error;
-      int unsigned open;
-      settle_reply_drops(exp, got, match, mismatch, mismatch_cycle, model_error, open);
-      replies_open += open;
-      if (model_error != "") fail(0, $sformatf("model: %s", model_error));
+      settle_reply_drops(exp, got, match, mismatch, mismatch_cycle, model_error);
       if (mismatch != "") fail(mismatch_cycle, mismatch);
+      if (model_error != "") fail(0, $sformatf("model: %s", model_error));
       foreach (exp[n]) begin
         tb_service_t seen;
         if (match[n] < 0) begin
@@ -292,8 +289,8 @@ package sgr_scoreboard_pkg;
     endfunction
 
     function void summary();
-      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped (%0d either way); %0d dropped, %0d incomplete, %0d overflow, %0d cut",
-               setup, seed, events_checked, records_checked, replies_checked, replies_dropped, replies_open, dropped_seen,
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut",
+               setup, seed, events_checked, records_checked, replies_checked, replies_dropped, dropped_seen,
                incomplete_seen, overflow_seen, cut_seen);
     endfunction
 
