@@ -9,6 +9,7 @@ package sgr_model_pkg;
   localparam int unsigned MIN_LATENCY = 32;
   localparam int unsigned MAX_RECORDS = 1024;
   localparam int CLEAR_CROSSINGS = 16;
+  localparam longint unsigned CLEAR_START_CYCLES = 10;
   // A clear decoded in cycle d cancels a pending injection due in cycle
   // d + CLEAR_INJECT_CUTOFF or later, and one due earlier still fires.
   localparam longint unsigned CLEAR_INJECT_CUTOFF = 11;
@@ -47,12 +48,14 @@ package sgr_model_pkg;
   localparam int unsigned COUNTER_MARGIN = 60;
 
   // A read decoded in d meets the reply FIFO in d + 2, and a PIXCFG_DATA
-  // reply enters it within PIXCFG_REPLY_CYCLES of its read. A reply leaves
-  // the FIFO when its frame is filled, FILL_LEAD - l cycles before the frame's
+  // read in d + PIXCFG_REPLY_DELAY, later by up to a shift period when the
+  // chain shifted or captured in the period before d + 1. A reply leaves the
+  // FIFO when its frame is filled, FILL_LEAD - l cycles before the frame's
   // first byte on lane l, and every frame's last byte follows its first by
   // FRAME_LAST_BYTE cycles.
   localparam longint unsigned REPLY_ENTRY_DELAY = 2;
-  localparam longint unsigned PIXCFG_REPLY_CYCLES = 514;
+  localparam longint unsigned PIXCFG_REPLY_DELAY = 485;
+  localparam longint unsigned PIXCFG_SHIFT_PERIOD = 32;
   localparam longint unsigned FILL_LEAD = 7;
   localparam longint unsigned FRAME_LAST_BYTE = 8;
 
@@ -60,9 +63,11 @@ package sgr_model_pkg;
   // so it may take the first frames after that late.
   localparam longint unsigned RELOCK_CYCLES = 600;
 
-  // CNT_REPLY_DROPS may show a drop a few cycles after it. Reads are a
-  // command frame apart, so only a PIXCFG_DATA drop can come that close.
-  localparam longint unsigned DROP_COUNT_MARGIN = 4;
+  // CNT_REPLY_DROPS shows a drop two cycles after it. A counter clear takes
+  // effect a few cycles after its decode, which only a PIXCFG_DATA drop can
+  // come near, because reads are a command frame apart.
+  localparam longint unsigned DROP_COUNT_DELAY = 2;
+  localparam longint unsigned CLEAR_COUNT_MARGIN = 4;
 
   // A pixel configuration load decoded in cycle d is in force for edges from
   // cycle d + LOAD_EDGE_DELAY on, for the hit-OR of a crossing whose next
@@ -135,6 +140,8 @@ package sgr_model_pkg;
     int unsigned latency_rejects;
     bit after_clear;
     longint unsigned clear_cycle;
+    longint unsigned entry_lo;
+    longint unsigned entry_hi;
     int unsigned lanes;
     longint unsigned link_restart;
   } exp_reply_t;
@@ -450,6 +457,7 @@ package sgr_model_pkg;
     int unsigned write_next;
     bit [15:0] write_data;
     longint unsigned pixcfg_busy_until;
+    longint unsigned chain_active_until;
 
     // Trigger control state
     longint base;
@@ -566,6 +574,7 @@ package sgr_model_pkg;
       write_next = 0;
       write_data = 0;
       pixcfg_busy_until = 0;
+      chain_active_until = 0;
 
       base = 0;
       event_number = 0;
@@ -955,13 +964,22 @@ package sgr_model_pkg;
 
     function void start_clear(longint c0, longint unsigned decode);
       // The first crossing after the clear is the 16th that starts in cycle
-      // decode + 10 or later. Whatever the phase, the first of those is two
-      // crossings after the decode's own, so V is that crossing plus 17.
+      // decode + 10 or later and follows a crossing with a phase-1 cycle. Only
+      // an early strobe right after another leaves a crossing without one.
       clear_t clear;
+      longint first_after;
+      int unsigned counted = 0;
       clear.decode_cycle = decode;
       clear.crossing = crossing_of(decode);
       clear.last_crossing = c0 + 3;
-      clear.v_lo = clear.crossing + CLEAR_CROSSINGS + 1;
+      first_after = clear.crossing;
+      while (counted < CLEAR_CROSSINGS) begin
+        first_after++;
+        if (cycle_of(first_after) >= decode + CLEAR_START_CYCLES &&
+            cycle_of(first_after) - cycle_of(first_after - 1) >= 2)
+          counted++;
+      end
+      clear.v_lo = first_after;
       clear.v_hi = clear.v_lo;
       clears.push_back(clear);
       v_lo = clear.v_lo;
@@ -983,9 +1001,15 @@ package sgr_model_pkg;
         cmd_errors++;
         return;
       end
+      reply.entry_lo = decode + REPLY_ENTRY_DELAY;
+      reply.entry_hi = reply.entry_lo;
       if (addr == 7) begin
         if (!pixcfg_access(decode)) return;
+        reply.entry_lo = decode + PIXCFG_REPLY_DELAY;
+        reply.entry_hi = reply.entry_lo;
+        if (chain_active_until + PIXCFG_SHIFT_PERIOD >= decode + 1) reply.entry_hi += PIXCFG_SHIFT_PERIOD - 1;
         pixcfg_busy_until = decode + PIXCFG_BUSY_CYCLES;
+        chain_active_until = pixcfg_busy_until;
       end
       reply.addr = 5'(addr);
       reply.decode_cycle = decode;
@@ -1063,6 +1087,8 @@ package sgr_model_pkg;
         if (targets[3:2] == 2'b11) pixcfg.exchange();
         else if (targets[2]) pixcfg.load();
         else pixcfg.capture();
+        if (targets[3] && decode + PIXCFG_SHIFT_PERIOD > chain_active_until)
+          chain_active_until = decode + PIXCFG_SHIFT_PERIOD;
         if (targets[2]) new_config(decode);
       end
     endfunction
@@ -1106,6 +1132,7 @@ package sgr_model_pkg;
           if (pixcfg_access(decode)) begin
             pixcfg.write_word(regs[6][6:0], regs[6][7], data);
             pixcfg_busy_until = decode + PIXCFG_BUSY_CYCLES;
+            chain_active_until = pixcfg_busy_until;
           end
         end
         default: begin
@@ -1368,18 +1395,26 @@ package sgr_model_pkg;
       end
     endfunction
 
-    // Around an early strobe in cycle s the regions keep the old rhythm, so
-    // an edge from the crossing that it cuts short up to s + 8, or a pulse
-    // high in s, may be recorded wrong. A pulse is high in s when its ToT
-    // counts s, which is the phase-0 cycle after those from its edge to s.
-    // A saturated pulse can last past its count unseen, so tests keep the
-    // front end quiet around an early strobe.
+    // Around an early strobe in cycle s the regions follow markers of the
+    // old rhythm until one crossing after the next strobe r, so an edge from
+    // the crossing that s cuts short up to r + 8, or a pulse high in s, may be
+    // recorded wrong. A pulse is high in s when its ToT counts s, which is
+    // the phase-0 cycle after those from its edge to s. A saturated pulse can
+    // last past its count unseen, so tests keep the front end quiet around an
+    // early strobe.
     function void early_strobe_hit(tb_hit_t hit, longint unsigned strobe);
       longint first = crossing_of(hit.cycle);
       longint starts;
-      if (hit.cycle + PHASES >= strobe && hit.cycle < strobe + PHASES) begin
-        errors.push_back($sformatf("edge in cycle %0d within a crossing of the early strobe of cycle %0d", hit.cycle,
-                                   strobe));
+      longint unsigned cut_short = cycle_of(crossing_of(strobe - 1));
+      longint unsigned next_strobe = cycle_of(crossing_of(strobe) + 1);
+
+      // the regular strobe after an extra one is an early strobe too, inside the extra one's window
+      foreach (strobe_faults[n])
+        if (strobe_faults[n].early && strobe_faults[n].cycle < strobe && strobe_faults[n].cycle + PHASES > strobe) return;
+
+      if (hit.cycle >= cut_short && hit.cycle <= next_strobe + PHASES - 1) begin
+        errors.push_back($sformatf("edge in cycle %0d between the crossing that the early strobe of cycle %0d cuts short and cycle %0d",
+                                   hit.cycle, strobe, next_strobe + PHASES - 1));
         return;
       end
       if (hit.cycle > strobe) return;
@@ -1730,8 +1765,9 @@ package sgr_model_pkg;
     return REPLY_OPEN;
   endfunction
 
-  // Every read in decode order: kept, dropped, or open when the frames
-  // received so far cannot tell. Replies leave in read order, except that a
+  // Every read in entry order: kept, dropped, or open when the frames
+  // received so far cannot tell. A reply can leave in a frame filled a cycle
+  // after its entry or later. Replies leave in read order, except that a
   // PIXCFG_DATA reply enters only when its shifts end and can be overtaken,
   // so those are matched among themselves. A kept reply that has not arrived
   // by now left the FIFO no earlier than its frame could still arrive; now is
@@ -1742,6 +1778,7 @@ package sgr_model_pkg;
                                          output longint unsigned mismatch_cycle);
     int replies_got[$];
     int pixcfg_got[$];
+    int order[$];
     int next_got = 0;
     int next_pixcfg = 0;
     bit lost_order = 0;
@@ -1756,17 +1793,34 @@ package sgr_model_pkg;
 
     foreach (want[n]) begin
       reply_track_t t;
-      bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
       t.fate = REPLY_OPEN;
-      t.entry_lo = want[n].decode_cycle + REPLY_ENTRY_DELAY;
-      t.entry_hi = pixcfg ? want[n].decode_cycle + PIXCFG_REPLY_CYCLES : t.entry_lo;
-      t.fill_lo = t.entry_lo;
-      t.fill_hi = NEVER;
+      t.entry_lo = want[n].entry_lo;
+      t.entry_hi = want[n].entry_hi;
       t.got_index = -1;
       track.push_back(t);
     end
 
+    // An ordinary reply that meets the FIFO in the cycle of a PIXCFG_DATA
+    // reply enters first, and the PIXCFG_DATA reply a cycle later.
     foreach (want[n]) begin
+      if (want[n].addr != PIXCFG_DATA_ADDR) continue;
+      foreach (want[j]) begin
+        if (want[j].addr == PIXCFG_DATA_ADDR) continue;
+        if (want[j].entry_lo == track[n].entry_hi) track[n].entry_hi++;
+        if (want[j].entry_lo == track[n].entry_lo) track[n].entry_lo++;
+      end
+    end
+    foreach (track[n]) begin
+      track[n].fill_lo = track[n].entry_lo + 1;
+      track[n].fill_hi = NEVER;
+    end
+
+    // reads in the order in which they meet the FIFO
+    foreach (track[n]) order.push_back(n);
+    order.sort() with (track[item].entry_lo);
+
+    foreach (order[i]) begin
+      int n = order[i];
       bit pixcfg = want[n].addr == PIXCFG_DATA_ADDR;
       int g;
       if (lost_order && !pixcfg) continue;
@@ -1804,9 +1858,9 @@ package sgr_model_pkg;
       end
       track[n].got_index = g;
       reply_fill(want[n], got[g], track[n].fill_lo, track[n].fill_hi);
-      if (track[n].fill_hi < track[n].entry_lo && mismatch == "") begin
-        mismatch = $sformatf("reply from 0x%02h in cycle %0d left the FIFO before its read (decoded in cycle %0d) entered it",
-                             got[g].addr, got[g].cycle, want[n].decode_cycle);
+      if (track[n].fill_hi <= track[n].entry_lo && mismatch == "") begin
+        mismatch = $sformatf("reply from 0x%02h in cycle %0d went out in a frame filled by cycle %0d, before the reply to its read (decoded in cycle %0d) was in the FIFO",
+                             got[g].addr, got[g].cycle, track[n].fill_hi, want[n].decode_cycle);
         mismatch_cycle = got[g].cycle;
       end
     end
@@ -1862,10 +1916,10 @@ package sgr_model_pkg;
         bit counted_lo;
         bit counted_hi;
         if (track[j].fate == REPLY_KEPT) continue;
-        counted_lo = track[j].fate == REPLY_DROPPED && track[j].entry_hi + DROP_COUNT_MARGIN <= at &&
-                     (!want[n].after_clear || track[j].entry_lo > want[n].clear_cycle + DROP_COUNT_MARGIN);
-        counted_hi = track[j].entry_lo <= at &&
-                     (!want[n].after_clear || track[j].entry_hi + DROP_COUNT_MARGIN > want[n].clear_cycle);
+        counted_lo = track[j].fate == REPLY_DROPPED && track[j].entry_hi + DROP_COUNT_DELAY <= at &&
+                     (!want[n].after_clear || track[j].entry_lo > want[n].clear_cycle + CLEAR_COUNT_MARGIN);
+        counted_hi = track[j].entry_lo + DROP_COUNT_DELAY <= at &&
+                     (!want[n].after_clear || track[j].entry_hi + DROP_COUNT_DELAY > want[n].clear_cycle);
         if (counted_lo && want[n].lo != 16'hFFFF) want[n].lo++;
         if (counted_hi && want[n].hi != 16'hFFFF) want[n].hi++;
       end
