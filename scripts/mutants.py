@@ -164,8 +164,9 @@ def run_one(row):
     lines[number - 1] = original.replace(row["old"], row["new"], 1)
     with open(target, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
+    # Each mutant builds for one short run, so an unoptimized build is cheaper in all
     result = subprocess.run([sys.executable, os.path.join(copy, "scripts", "run_tests.py"),
-                             "--jobs", "1", f"^{re.escape(row['test'])}$"],
+                             "--jobs", "1", "--opt-level", "0", f"^{re.escape(row['test'])}$"],
                             cwd=copy, capture_output=True, text=True, check=False)
     output = result.stdout
     if re.search(r"^build .* FAILED", output, re.M):

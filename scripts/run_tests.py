@@ -172,6 +172,17 @@ def regions(key):
     return int(sizes.get("REGION_COLS", 1)) * int(sizes.get("REGION_ROWS", 1))
 
 
+def opt_level(key, runs, args):
+    """C++ optimization of a build. At -O0 the top-level testbench compiles in a third of
+    the time and runs five to ten times slower, so only flat top-level builds with at most
+    three short runs take it."""
+    if args.opt_level is not None:
+        return args.opt_level
+    short = len(runs) <= 3 and max(job[6] for job in runs) <= args.timeout
+    flat = not any("hier" in arg for arg in key[3]) and regions(key) <= LARGE_BUILD
+    return 0 if key[0] in ("top", "topenv") and short and flat else 1
+
+
 def priority(key, runs):
     """Builds whose runs have a long time limit of their own go first, then top-level
     builds, then the larger matrices."""
@@ -205,7 +216,7 @@ def schedule(runs_of, results, args):
                 waiting.remove(key)
                 large = large or regions(key) > LARGE_BUILD
                 future = pool.submit(build, key[0], key[1], key[2], list(key[3]), args.build_jobs,
-                                     args.opt_level)
+                                     opt_level(key, runs_of[key], args))
                 active[future] = (key, build_slots, None)
                 free -= build_slots
             done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -236,7 +247,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build-jobs", type=int, default=1)
-    parser.add_argument("--opt-level", type=int, default=1, help="C++ optimization level of the builds")
+    parser.add_argument("--opt-level", type=int, help="C++ optimization level of every build")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
