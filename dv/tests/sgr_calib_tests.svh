@@ -39,6 +39,7 @@ task automatic calib_drain(int unsigned timeout_cycles = 200000);
     for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
     load_model();
     model.compute(header_cycles);
+    check_model_errors();
     if (u_rx.events.size() - epoch_first_event >= model.events.size()) break;
 
     // the event comparison that follows names the missing event

@@ -137,12 +137,20 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = N
       $display("clear decoded in cycle %0d, n0 in crossing %0d", u_cmd.log[n].decode_cycle, u_cmd.log[n].crossing);
   load_model();
   model.compute(header_cycles);
-  foreach (model.errors[n]) $fatal(1, "FAIL [%s seed %0d] model: %s", setup, seed, model.errors[n]);
+  check_model_errors();
   board = new(setup, seed);
   board.check_events(model.events, got, prefix_only);
   if (!prefix_only && with_replies) board.check_replies(model.replies, services);
   if (!prefix_only && check_counter_rotation) board.check_rotation(services);
   board.summary();
+endtask
+
+// A model error marks a case the model does not predict, so waiting on its
+// expected events would only run into the cycle limit
+task automatic check_model_errors();
+  if (model.errors.size() == 0) return;
+  foreach (model.errors[n]) $display("model error: %s", model.errors[n]);
+  $fatal(1, "FAIL [%s seed %0d] cycle %0d: model: %s", setup, seed, cycle, model.errors[0]);
 endtask
 
 task automatic load_model();
@@ -181,6 +189,7 @@ task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1,
       for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
       load_model();
       model.compute(header_cycles);
+      check_model_errors();
       expected_events = model.events.size();
       expected_replies = model.replies.size();
       events_used = events;
