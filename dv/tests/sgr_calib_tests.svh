@@ -906,6 +906,139 @@ task automatic test_strobe_errors();
   expect_no_errors();
 endtask
 
+// ==== Extra strobe inside a clear ====
+
+// One extra strobe `gap` cycles after the regular strobe of cycle `regular`.
+// The regular strobe that follows no longer comes after phase 8, so the model
+// gets both as faults.
+task automatic extra_strobe(longint unsigned regular, int unsigned gap);
+  longint unsigned at = regular + gap;
+  if (at <= cycle) fail($sformatf("extra strobe for cycle %0d asked for too late", at));
+  u_pll.add_strobe(int'(at - cycle));
+  model.add_strobe_fault(at, 1'b1);
+  model.add_strobe_fault(regular + 9, 1'b1);
+  $display("cycle %0d: extra strobe %0d cycles after the regular one", at, gap);
+endtask
+
+// First crossing after a clear decoded in cycle `decode`, as an index into
+// the strobes that start each crossing from the one holding `decode`. Only a
+// crossing whose previous crossing has a phase-1 cycle counts.
+function automatic int clear_end_index(longint unsigned decode, longint unsigned strobes[$]);
+  int unsigned counted = 0;
+  for (int k = 1; k < strobes.size(); k++) begin
+    if (strobes[k] >= decode + 10 && strobes[k] - strobes[k-1] >= 2) counted++;
+    if (counted == 16) return k;
+  end
+  return -1;
+endfunction
+
+// Clears with an extra strobe after the regular strobe of a chosen crossing of
+// the clear. A one-cycle crossing has no phase 1, so the crossing after it does
+// not count and the clear ends a crossing later than its count of strobes. The
+// two-cycle case counts every crossing. Each round puts hits and triggers on
+// the crossings around the first crossing after the clear.
+task automatic test_clear_strobe();
+  int unsigned gaps[5] = '{1, 1, 2, 1, 1};
+  int unsigned picks[5] = '{5, 16, 9, 1, 17};
+  longint first_valid[5];
+  longint start;
+
+  // A one-cycle crossing has only phase 0, so the nibble goes there to keep one nibble in every crossing
+  u_cmd.set_nibble_phase(0);
+  calib_reset();
+  lock_link();
+  program_latency(100);
+
+  for (int round = 0; round < 5; round++) begin
+    int unsigned frames_before;
+    longint unsigned decode;
+    longint unsigned strobes[$];
+    longint unsigned regular;
+    longint unsigned quiet_until;
+    longint base;
+    int last;
+
+    // traffic whose events are still leaving when the clear comes
+    start = crossing + 10;
+    calib_traffic(start, start + 150, 20, 60);
+    while (!u_fe.idle()) tick();
+    wait_crossing(start + 150 + active_latency - 10);
+
+    frames_before = u_cmd.log.size();
+    u_cmd.send_clear();
+    forever begin
+      bit seen = 1'b0;
+      for (int n = frames_before; n < u_cmd.log.size(); n++) begin
+        if (u_cmd.log[n].kind == FR_CLEAR) begin
+          decode = u_cmd.log[n].decode_cycle;
+          seen = 1'b1;
+        end
+      end
+      if (seen) break;
+      tick();
+    end
+    if (!u_fe.idle()) fail("front end expected quiet at the clear");
+    while (cycle < decode) tick();
+
+    // strobes from the one that started the decode's crossing
+    base = crossing;
+    strobes.push_back(decode - phase);
+    for (int k = 1; k <= 25; k++) strobes.push_back(decode - phase + 9 * k);
+    regular = strobes[picks[round]];
+    extra_strobe(regular, gaps[round]);
+    strobes.push_back(regular + gaps[round]);
+    strobes.sort();
+    last = clear_end_index(decode, strobes);
+    first_valid[round] = base + last;
+    $display("clear decoded in cycle %0d, first crossing after it %0d from cycle %0d", decode, first_valid[round],
+             strobes[last]);
+
+    // Edges and pulses keep clear of both faulted strobes, up to one crossing
+    // after the regular strobe that follows the extra one.
+    quiet_until = regular + 18;
+    for (longint c = first_valid[round] - 3; c <= first_valid[round] + 3; c++) begin
+      int unsigned k = int'(c - base);
+      if (strobes[k] >= quiet_until && strobes[k+1] - strobes[k] == 9) begin
+        int unsigned col = $urandom_range(REGION_COLS - 1);
+        int unsigned row = $urandom_range(REGION_ROWS - 1);
+        u_fe.pulse_at_cycle(16 * (col * REGION_ROWS + row) + $urandom_range(15), strobes[k] + $urandom_range(8),
+                            random_length());
+      end
+      trigger(c + active_latency);
+    end
+    wait_crossing(first_valid[round] + active_latency + 20);
+  end
+
+  read_counters();
+  calib_drain();
+
+  // the crossing before the first one after the clear must be incomplete, that one not
+  for (int round = 0; round < 5; round++) begin
+    int unsigned found = 0;
+    for (int n = epoch_first_event; n < u_rx.events.size(); n++) begin
+      longint selected = longint'(u_rx.events[n].count);
+      if (selected == first_valid[round] - 1) begin
+        found++;
+        if (!u_rx.events[n].incomplete)
+          fail($sformatf("clear %0d: event for crossing %0d expected incomplete, seen %s", round, selected,
+                         board_text.flags_text(u_rx.events[n])));
+      end
+      if (selected == first_valid[round]) begin
+        found++;
+        if (u_rx.events[n].incomplete || u_rx.events[n].dropped)
+          fail($sformatf("clear %0d: event for crossing %0d, the first after the clear, expected with data, seen %s",
+                         round, selected, board_text.flags_text(u_rx.events[n])));
+      end
+    end
+    if (found != 2)
+      fail($sformatf("clear %0d: expected one event each for crossings %0d and %0d, seen %0d", round,
+                     first_valid[round] - 1, first_valid[round], found));
+  end
+  $display("clear_strobe: every clear ends where its count of crossings with a phase-1 cycle says");
+
+  check_epoch();
+endtask
+
 // ==== Latency writes and internal triggers ====
 
 // Crossing in which a register write sent now is decoded, when the command queue is empty
@@ -1150,3 +1283,4 @@ endtask
 `SGR_TEST(latency_internal)
 `SGR_TEST(load_masks)
 `SGR_TEST(clear_inject)
+`SGR_TEST(clear_strobe)
