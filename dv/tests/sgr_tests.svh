@@ -308,8 +308,8 @@ task automatic test_empty_latency();
       tick(200);
     end
 
-    // every event is in by now, so a short tail is enough before the next reset
-    drain(200000, 1, 500);
+    // The reset of the next phase empties every queue, so the tail only lets a frame on its way arrive
+    drain(200000, 1, 100);
     check_epoch();
   end
   check_link_clean();
