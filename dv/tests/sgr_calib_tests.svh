@@ -989,6 +989,7 @@ task automatic test_clear_strobe();
     strobes.push_back(regular + gaps[round]);
     strobes.sort();
     last = clear_end_index(decode, strobes);
+    if (last < 0) fail("the strobe list ends before the clear does");
     first_valid[round] = base + last;
     $display("clear decoded in cycle %0d, first crossing after it %0d from cycle %0d", decode, first_valid[round],
              strobes[last]);
