@@ -385,8 +385,55 @@ task automatic test_relock_selftrig();
   if (internal_events == 0) fail("no internal event");
 endtask
 
+// Register reads across the end of a PIXCFG_DATA read, so that one is decoded
+// in the cycle in which the chain read returns its reply. Every frame is
+// decoded at the same offset modulo 36 cycles, so each round first moves the
+// strobe rhythm earlier by 0 to 35 cycles with early strobes, at most 7 cycles
+// each. The replies of both reads must arrive, each with its value.
+task automatic test_pixcfg_meet();
+  region_config_t layout[];
+  u_cmd.set_nibble_phase(0);
+  calib_reset();
+  lock_link();
+  random_config(layout, 30, 30);
+  chain_write(0, 1'b0, layout);
+
+  for (int offset = 0; offset < 36; offset++) begin
+    int unsigned frames_before = u_cmd.log.size();
+    int unsigned shift = offset;
+    longint unsigned decode = 0;
+
+    read_reg(5'h07);
+    while (decode == 0) begin
+      for (int n = frames_before; n < u_cmd.log.size(); n++)
+        if (u_cmd.log[n].kind == FR_RDREG && u_cmd.log[n].second == tb_symbol(7)) decode = u_cmd.log[n].decode_cycle;
+      tick();
+    end
+
+    while (shift > 0) begin
+      int unsigned step = (shift > 7) ? 7 : shift;
+      early_strobe(9 - step);
+      shift -= step;
+      tick(9);
+    end
+
+    // One read a frame, decoded from about 330 to 520 cycles after the chain
+    // read. The model counts every read of that window against the reply
+    // FIFO, so six reads keep it clear of a possible full FIFO.
+    while (cycle < decode + 300) tick();
+    repeat (6) read_reg(5'($urandom_range(6)));
+    while (cycle < decode + 600) tick();
+  end
+
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 `SGR_TEST(internal_frames)
 `SGR_TEST(truncation)
 `SGR_TEST(misaligned_syncs)
 `SGR_TEST(matched_overflow)
 `SGR_TEST(relock_selftrig)
+`SGR_TEST(pixcfg_meet)
