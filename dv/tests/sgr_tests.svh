@@ -319,8 +319,8 @@ task automatic test_empty_latency();
       tick(200);
     end
 
-    // The reset of the next phase empties every queue, so the tail only lets a frame on its way arrive
-    drain(200000, 1, 100);
+    // every event is in by now, so a short tail is enough before the next reset
+    drain(200000, 1, 500);
     check_epoch();
   end
   check_link_clean();
