@@ -195,12 +195,14 @@ task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1,
     if (!computed || complete ||
         ((events != events_used || u_fe.hits.size() != hits_used) && cycle - computed_at >= 4000)) begin
       longint unsigned header_cycles[$];
+      tb_service_t services[$];
       for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
+      for (int n = epoch_first_service; n < u_rx.services.size(); n++) services.push_back(u_rx.services[n]);
       load_model();
       model.compute(header_cycles);
       check_model_errors();
       expected_events = model.events.size();
-      expected_replies = model.replies.size();
+      expected_replies = replies_expected(model.replies, services, cycle);
       events_used = events;
       hits_used = u_fe.hits.size();
       computed_at = cycle;
