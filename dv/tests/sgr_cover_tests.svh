@@ -431,9 +431,43 @@ task automatic test_pixcfg_meet();
   check_link_clean();
 endtask
 
+// Two rounds of counter reads while large events fill one lane, so that
+// reads meet the full reply FIFO, then CNT_REPLY_DROPS once the lane is
+// quiet. The model decides which reads are answered and the count.
+task automatic test_reply_drops();
+  int unsigned latency = 100;
+  int unsigned crossings = 10;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  start = crossing + 8;
+  for (int k = 0; k < crossings; k++) begin
+    wait_crossing(start + 4 * k - 3);
+    for (int x = 0; x < REGION_COLS; x++) begin
+      for (int y = 0; y < REGION_ROWS; y++) begin
+        for (int p = 0; p < 16; p++) u_fe.drive_pulse(x, y, p, start + 4 * k, $urandom_range(8), $urandom_range(9, 60));
+      end
+    end
+    trigger(start + 4 * k + latency);
+  end
+  wait_crossing(start + 4 * crossings + latency + 4);
+  read_counters();
+  read_counters();
+  u_cmd.wait_idle();
+  tick(6000);
+  read_reg(5'h1C);
+  drain();
+  check_epoch();
+  check_link_clean();
+  $display("reply_drops: %0d reads, %0d dropped", model.replies.size(), board.replies_dropped);
+  if (board.replies_dropped == 0) fail("no read met a full reply FIFO");
+endtask
+
 `SGR_TEST(internal_frames)
 `SGR_TEST(truncation)
 `SGR_TEST(misaligned_syncs)
 `SGR_TEST(matched_overflow)
 `SGR_TEST(relock_selftrig)
+`SGR_TEST(reply_drops)
 `SGR_TEST(pixcfg_meet)
