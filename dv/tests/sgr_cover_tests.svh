@@ -464,6 +464,40 @@ task automatic test_reply_drops();
   if (board.replies_dropped == 0) fail("no read met a full reply FIFO");
 endtask
 
+// Missing strobes until CNT_STROBE_ERRORS saturates, with a read on the way
+// up and two after. Every crossing without its strobe adds exactly one error
+// and changes nothing else, so the triggers after it must come out exact.
+task automatic test_counter_saturation();
+  int unsigned skips = 65600;
+  int unsigned latency = 100;
+  longint unsigned first;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  read_reg(5'h19);
+  u_cmd.wait_idle();
+  tick(100);
+
+  first = cycle + u_pll.cycles_to_next_strobe();
+  for (int n = 0; n < int'(skips); n++) begin
+    u_pll.skip_strobe();
+    model.add_strobe_fault(first + 64'(9 * n), 1'b0);
+  end
+  while (cycle < first + 9 * 65000) tick(900);
+  read_reg(5'h19);
+  while (cycle < first + 9 * skips + 200) tick(900);
+  read_reg(5'h19);
+
+  start = crossing + 8;
+  for (int round = 0; round < 8; round++) hit_and_trigger(start + 5 * round, latency);
+  wait_crossing(start + 40 + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 `SGR_TEST(internal_frames)
 `SGR_TEST(truncation)
 `SGR_TEST(misaligned_syncs)
@@ -471,3 +505,4 @@ endtask
 `SGR_TEST(relock_selftrig)
 `SGR_TEST(reply_drops)
 `SGR_TEST(pixcfg_meet)
+`SGR_TEST(counter_saturation)
