@@ -382,7 +382,9 @@ task automatic check_injected_events(injection_t fired[$]);
       found = 1'b1;
       if (!got.internal) fail($sformatf("event of the injection at crossing %0d without the internal flag",
                                         fired[n].fire_crossing));
+      /*verilator unroll_disable*/
       for (int x = 0; x < REGION_COLS; x++) begin
+        /*verilator unroll_disable*/
         for (int y = 0; y < REGION_ROWS; y++) begin
           bit [15:0] want = pixcfg.active[x][y].inject_enable & ~pixcfg.active[x][y].mask;
           bit [15:0] hitmap = '0;

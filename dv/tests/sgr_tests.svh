@@ -525,8 +525,10 @@ task automatic test_clear_ahead();
   t0 = u_cmd.frame_crossing_of(crossing + 8 + latency) + 4;
   s0 = t0 - latency;
   for (int k = 0; k < 8; k++) begin
+    /*verilator unroll_disable*/
     for (int unsigned col = 0; col < REGION_COLS; col++) begin
       if ((k < 6) == (col == ahead_column)) continue;
+      /*verilator unroll_disable*/
       for (int unsigned row = 0; row < REGION_ROWS; row++)
         u_fe.drive_pulse(col, row, k, s0 + k, $urandom_range(8), random_length());
     end
