@@ -385,8 +385,124 @@ task automatic test_relock_selftrig();
   if (internal_events == 0) fail("no internal event");
 endtask
 
+// Register reads across the end of a PIXCFG_DATA read, so that one is decoded
+// in the cycle in which the chain read returns its reply. Every frame is
+// decoded at the same offset modulo 36 cycles, so each round first moves the
+// strobe rhythm earlier by 0 to 35 cycles with early strobes, at most 7 cycles
+// each. The replies of both reads must arrive, each with its value.
+task automatic test_pixcfg_meet();
+  region_config_t layout[];
+  u_cmd.set_nibble_phase(0);
+  calib_reset();
+  lock_link();
+  random_config(layout, 30, 30);
+  chain_write(0, 1'b0, layout);
+
+  for (int offset = 0; offset < 36; offset++) begin
+    int unsigned frames_before = u_cmd.log.size();
+    int unsigned shift = offset;
+    longint unsigned decode = 0;
+
+    read_reg(5'h07);
+    while (decode == 0) begin
+      for (int n = frames_before; n < u_cmd.log.size(); n++)
+        if (u_cmd.log[n].kind == FR_RDREG && u_cmd.log[n].second == tb_symbol(7)) decode = u_cmd.log[n].decode_cycle;
+      tick();
+    end
+
+    while (shift > 0) begin
+      int unsigned step = (shift > 7) ? 7 : shift;
+      early_strobe(9 - step);
+      shift -= step;
+      tick(9);
+    end
+
+    // One read a frame, decoded from about 330 to 520 cycles after the chain
+    // read. The model counts every read of that window against the reply
+    // FIFO, so six reads keep it clear of a possible full FIFO.
+    while (cycle < decode + 300) tick();
+    repeat (6) read_reg(5'($urandom_range(6)));
+    while (cycle < decode + 600) tick();
+  end
+
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
+// Two rounds of counter reads while large events fill one lane, so that
+// reads meet the full reply FIFO, then CNT_REPLY_DROPS once the lane is
+// quiet. The model decides which reads are answered and the count.
+task automatic test_reply_drops();
+  int unsigned latency = 100;
+  int unsigned crossings = 10;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  start = crossing + 8;
+  for (int k = 0; k < crossings; k++) begin
+    wait_crossing(start + 4 * k - 3);
+    for (int x = 0; x < REGION_COLS; x++) begin
+      for (int y = 0; y < REGION_ROWS; y++) begin
+        for (int p = 0; p < 16; p++) u_fe.drive_pulse(x, y, p, start + 4 * k, $urandom_range(8), $urandom_range(9, 60));
+      end
+    end
+    trigger(start + 4 * k + latency);
+  end
+  wait_crossing(start + 4 * crossings + latency + 4);
+  read_counters();
+  read_counters();
+  u_cmd.wait_idle();
+  tick(6000);
+  read_reg(5'h1C);
+  drain();
+  check_epoch();
+  check_link_clean();
+  $display("reply_drops: %0d reads, %0d dropped", model.replies.size(), board.replies_dropped);
+  if (board.replies_dropped == 0) fail("no read met a full reply FIFO");
+endtask
+
+// Missing strobes until CNT_STROBE_ERRORS saturates, with a read on the way
+// up and two after. Every crossing without its strobe adds exactly one error
+// and changes nothing else, so the triggers after it must come out exact.
+task automatic test_counter_saturation();
+  int unsigned skips = 65600;
+  int unsigned latency = 100;
+  longint unsigned first;
+  longint start;
+  chip_reset();
+  lock_link();
+  set_latency(latency);
+  read_reg(5'h19);
+  u_cmd.wait_idle();
+  tick(100);
+
+  first = cycle + u_pll.cycles_to_next_strobe();
+  for (int n = 0; n < int'(skips); n++) begin
+    u_pll.skip_strobe();
+    model.add_strobe_fault(first + 64'(9 * n), 1'b0);
+  end
+  while (cycle < first + 9 * 65000) tick(900);
+  read_reg(5'h19);
+  while (cycle < first + 9 * skips + 200) tick(900);
+  read_reg(5'h19);
+
+  start = crossing + 8;
+  for (int round = 0; round < 8; round++) hit_and_trigger(start + 5 * round, latency);
+  wait_crossing(start + 40 + latency + 20);
+  read_counters();
+  drain();
+  check_epoch();
+  check_link_clean();
+endtask
+
 `SGR_TEST(internal_frames)
 `SGR_TEST(truncation)
 `SGR_TEST(misaligned_syncs)
 `SGR_TEST(matched_overflow)
 `SGR_TEST(relock_selftrig)
+`SGR_TEST(reply_drops)
+`SGR_TEST(pixcfg_meet)
+`SGR_TEST(counter_saturation)

@@ -145,12 +145,20 @@ task automatic check_epoch(bit prefix_only = 0, longint unsigned until_cycle = N
       $display("clear decoded in cycle %0d, n0 in crossing %0d", u_cmd.log[n].decode_cycle, u_cmd.log[n].crossing);
   load_model();
   model.compute(header_cycles);
-  foreach (model.errors[n]) $fatal(1, "FAIL [%s seed %0d] model: %s", setup, seed, model.errors[n]);
+  check_model_errors();
   board = new(setup, seed);
   board.check_events(model.events, got, prefix_only);
   if (!prefix_only && with_replies) board.check_replies(model.replies, services);
   if (!prefix_only && check_counter_rotation) board.check_rotation(services);
   board.summary();
+endtask
+
+// A model error marks a case the model does not predict, so waiting on its
+// expected events would only run into the cycle limit
+task automatic check_model_errors();
+  if (model.errors.size() == 0) return;
+  foreach (model.errors[n]) $display("model error: %s", model.errors[n]);
+  $fatal(1, "FAIL [%s seed %0d] cycle %0d: model: %s", setup, seed, cycle, model.errors[0]);
 endtask
 
 task automatic load_model();
@@ -187,11 +195,14 @@ task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1,
     if (!computed || complete ||
         ((events != events_used || u_fe.hits.size() != hits_used) && cycle - computed_at >= 4000)) begin
       longint unsigned header_cycles[$];
+      tb_service_t services[$];
       for (int n = epoch_first_event; n < u_rx.events.size(); n++) header_cycles.push_back(u_rx.events[n].header_cycle);
+      for (int n = epoch_first_service; n < u_rx.services.size(); n++) services.push_back(u_rx.services[n]);
       load_model();
       model.compute(header_cycles);
+      check_model_errors();
       expected_events = model.events.size();
-      expected_replies = model.replies.size();
+      expected_replies = replies_expected(model.replies, services, cycle);
       events_used = events;
       hits_used = u_fe.hits.size();
       computed_at = cycle;
@@ -246,17 +257,21 @@ task automatic test_exact_hits();
   int unsigned latency = 400;
   int unsigned crossings = 4000;
   int unsigned cluster_permille = 6;
+  int unsigned trigger_percent = 60;
+  int unsigned random_permille = 20;
   longint start;
   void'($value$plusargs("latency=%d", latency));
   void'($value$plusargs("crossings=%d", crossings));
   void'($value$plusargs("cluster_permille=%d", cluster_permille));
+  void'($value$plusargs("trigger_percent=%d", trigger_percent));
+  void'($value$plusargs("random_permille=%d", random_permille));
   setup = $sformatf("%s latency %0d", setup, latency);
   chip_reset();
   lock_link();
   set_latency(latency);
   read_reg(5'h01);
   start = crossing + 8;
-  random_traffic(start, start + crossings, latency, cluster_permille, 60, 20);
+  random_traffic(start, start + crossings, latency, cluster_permille, trigger_percent, random_permille);
   wait_crossing(start + crossings + latency + 20);
   read_counters();
   drain();
@@ -514,8 +529,10 @@ task automatic test_clear_ahead();
   t0 = u_cmd.frame_crossing_of(crossing + 8 + latency) + 4;
   s0 = t0 - latency;
   for (int k = 0; k < 8; k++) begin
+    /*verilator unroll_disable*/
     for (int unsigned col = 0; col < REGION_COLS; col++) begin
       if ((k < 6) == (col == ahead_column)) continue;
+      /*verilator unroll_disable*/
       for (int unsigned row = 0; row < REGION_ROWS; row++)
         u_fe.drive_pulse(col, row, k, s0 + k, $urandom_range(8), random_length());
     end
