@@ -51,7 +51,7 @@ design review in `doc/design_review.rst`. Software sees the registers through
 The test command is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does | In CI |
