@@ -1,3 +1,4 @@
+dv/tb/testbench.vlt
 dv/tb/sgr_tb_pkg.sv
 dv/tb/sgr_pll_model.sv
 dv/tb/sgr_cmd_bfm.sv

@@ -1,3 +1,4 @@
+dv/tb/testbench.vlt
 dv/tb/sgr_tb_pkg.sv
 dv/model/sgr_ref_model.sv
 dv/tb/sgr_scoreboard.sv
