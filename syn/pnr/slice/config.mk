@@ -21,7 +21,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_WC.lib
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(REGION_RESULTS)/sgr_region_BC.lib
 
 # Power grid over the region macros, which bring their power out on M5
+# That grid puts an M5 and M6 ring around the core, about 1.7 um wide,
+# which does not fit the flow's default core margin of 1 um.
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN = 2
 
 export SGR_ASYNC_INPUTS = i_disc*
 
