@@ -208,14 +208,16 @@ task automatic test_truncation();
   t0 = u_cmd.next_frame_crossing() + latency + 16;
   wait_crossing(t0 - latency - 6);
 
-  // crossings t0 - latency, + 4 and + 8, each with its own random set of regions
+  // Crossings t0 - latency, + 4 and + 8, each with its own random set of
+  // regions. Each crossing takes its pixels from its own row of the region,
+  // because a pulse still high from an earlier set would give no new edge.
   for (int n = 0; n < 3; n++) begin
     order.delete();
     for (int unsigned region = 0; region < regions; region++) order.push_back(region);
     order.shuffle();
     for (int unsigned k = 0; k < sizes[n]; k++)
-      u_fe.drive_pulse(order[k] / REGION_ROWS, order[k] % REGION_ROWS, $urandom_range(15), t0 - latency + 4 * n,
-                       $urandom_range(8), random_length());
+      u_fe.drive_pulse(order[k] / REGION_ROWS, order[k] % REGION_ROWS, 4 * n + $urandom_range(3),
+                       t0 - latency + 4 * n, $urandom_range(8), random_length());
   end
   for (int n = 0; n < 3; n++) u_cmd.trigger_at(longint'(t0 + 4 * n), tag_for(t0 + 4 * n));
   wait_crossing(t0 + 20);
