@@ -209,9 +209,17 @@ task automatic drain(int unsigned timeout_cycles = 200000, bit wait_replies = 1,
       computed = 1;
       if (events >= expected_events && (replies >= expected_replies || !wait_replies)) break;
     end
-    if (cycle - start > timeout_cycles)
-      $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d",
-             setup, seed, cycle, expected_events, expected_replies, events, replies);
+    // The lost and dropped flags received tell triggers lost to a full event queue from a stopped stream
+    if (cycle - start > timeout_cycles) begin
+      int unsigned lost = 0;
+      int unsigned dropped = 0;
+      for (int n = epoch_first_event; n < u_rx.events.size(); n++) begin
+        lost += int'(u_rx.events[n].lost);
+        dropped += int'(u_rx.events[n].dropped);
+      end
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: expected %0d events and %0d replies, received %0d and %0d (%0d with the lost flag, %0d dropped)",
+             setup, seed, cycle, expected_events, expected_replies, events, replies, lost, dropped);
+    end
     tick(500);
   end
   tick(tail_cycles);
