@@ -221,6 +221,10 @@ task automatic test_truncation();
   end
   for (int n = 0; n < 3; n++) u_cmd.trigger_at(longint'(t0 + 4 * n), tag_for(t0 + 4 * n));
   wait_crossing(t0 + 20);
+
+  // The counters are read once the events are out, because the specification
+  // does not say when in the build of an event CNT_TRUNCATED counts it.
+  drain();
   read_counters();
   drain();
   check_epoch();
