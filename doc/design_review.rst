@@ -336,8 +336,7 @@ records, and ``clear_ahead_4x4`` passes.
        with the next regular strobe in cycle ``r``, hits up to cycle
        ``r + 8`` (at most ``s + 16``) may be wrong and hits from ``r + 9``
        on are exact. The reference model stops with a model error on an edge
-       within nine cycles of the extra strobe, so the tests keep the front
-       end quiet around it.
+       in that window, so the tests keep the front end quiet around it.
      - A top-level strobe-error run that puts the extra strobe at each of
        the eight offsets and fires one pixel in every cycle up to ``r + 18``.
        Not written yet.
@@ -353,7 +352,7 @@ records, and ``clear_ahead_4x4`` passes.
      - low
      - The specification counts a crossing of the clear only if the crossing
        before it has a phase-1 cycle, which only a strobe error can prevent.
-       The reference model still counts every crossing.
-     - A top-level clear run with an extra strobe one cycle after a regular
-       one inside the clear and a trigger that selects the first crossing
-       after it. Not written yet.
+       The reference model counts the same way.
+     - ``top.clear_strobe_4x4``: five clears with an extra strobe one or two
+       cycles after a regular one, and triggers on the crossings around the
+       first one after each clear.

@@ -512,7 +512,10 @@ Bits    Field
 
 The record count is the number of records of the selected crossing, up to
 1024. An event with more records sends the first 1024 (in any order), sets
-truncated, and ``CNT_TRUNCATED`` counts it.
+truncated, and ``CNT_TRUNCATED`` counts it. The count is made while the
+event is built, in a cycle that the ports do not show, so a read of
+``CNT_TRUNCATED`` decoded between the event's trigger and the arrival of its
+last data word may see the count with or without it.
 
 Record code
 ~~~~~~~~~~~

@@ -237,181 +237,201 @@ A run that fails on the design as it stands is listed with its reason in
 ``dv/known_failures``, and the runner then reports it without failing the
 regression.
 
-================ ==============================================================================
-Test             What it checks
-================ ==============================================================================
-exact_hits       Random clusters of one to four pixels (spanning regions, one or two phases,
-                 ToT 0 to saturation) in 0.6% of regions per crossing, triggers on 60% of the
-                 crossings with hits and 2% of the others, at the latency given by
-                 ``+latency``. Full event and record comparison, then every counter read back.
-empty_latency    For each of the nine nibble phases, after a reset and lock, one trigger at
-                 each pattern position with nothing queued, at latency 32. The delay from the
-                 decode cycle of the trigger frame to the header entering the framer must be
-                 at most 48 cycles and the same for all 36 measurements. The value is
-                 printed. After each phase the test waits for its four events, then 500
-                 cycles more, and checks them against the model before the next reset.
-four_in_frame    Twelve frames with pattern 1111, each selected crossing carrying one to three
-                 clusters, so four events per frame with positions 0 to 3 in their tags.
-burst            Every region hit in one crossing (one large event), then 36 to 40 triggers on
-                 consecutive crossings, each selecting a crossing with exactly one hit, so each
-                 hit is in its own event. Dropped events are accepted only when the slot table
-                 can be full.
-registers        Reset values of every register, write and read back of every writable
-                 register with its reserved bits, writes to read-only addresses, reads of
-                 undefined addresses, a write cut by a read, a stray continuation, latency
-                 writes out of range (rejected, sticky STATUS bit 1, counter), the global
-                 pulse that clears the sticky bit, and every counter.
-bcr              Traffic with BCR frames, ECR frames and trigger frames carrying the BCR flag,
-                 so reported counts and event numbers restart where the specification says.
-clear            Two clears in the middle of traffic, with the outcomes of the Clear section
-                 and every later event exact.
-clear_ahead      Fifty-eight one-hit events move every slot pointer into its second ring
-                 turn. Then six large events outside the last column take slots 26 to 31,
-                 and two small events in the last column alone take slots 0 and 1 of the
-                 third turn. A clear is sent while one lane still carries the large events,
-                 so it finds the last column ahead of the builder and across the wrap. The
-                 events around the clear follow the Clear bounds, and traffic after it must
-                 be exact.
-reset            Chip reset in the middle of traffic. Events received before it must be a
-                 prefix of the expected stream. A command nibble is placed on the link in the
-                 first cycle after reset, and a pixel rises then and stays high into crossing 1,
-                 which must give no hit. After relock the traffic is checked in full.
-link_errors      Single and double bit errors in trigger, read, write, continuation, clear,
-                 BCR, ECR and sync frames, between good triggers on hits. Every corrupted frame
-                 is checked to be bad in the testbench, and CNT_CMD_ERRORS is read after each
-                 round. Then slips of one and of two nibbles: the decoder must lose lock
-                 (CNT_LOCK_LOSSES, STATUS bit 0), relock after 32 syncs at the new alignment,
-                 and read out the triggers that follow exactly.
-latency_change   An accepted decrease (400 to 100) after 400 crossings of hits, and an increase
-                 (100 to 400), with nothing in flight, read back, and triggers on both sides
-                 of the new ``V``. After the decrease, triggers select the skipped stamps
-                 1,024 crossings later, so an old record that was never freed would appear.
-                 Two accepted writes in a row (to 400, then 200), where the second must not
-                 move ``V`` back. A write rejected while 32 events are in flight,
-                 writes of 31 and MAX_LATENCY + 1, STATUS bit 1, its clear by global pulse and
-                 CNT_LATENCY_REJECTS. Traffic at the end confirms the latency in force.
-queue_full       PRBS mode (CTRL bit 2) with the PRBS checked on the lanes, then 104 triggers
-                 on consecutive crossings each selecting one hit. No event word may enter the
-                 framer in PRBS mode. After PRBS mode ends and the receiver relocks, exactly
-                 64 events must come out in order, exactly 32 of them with data and the rest
-                 dropped, the last with the lost flag, and CNT_LOST, CNT_DROPPED and
-                 CNT_TRIGGERS must agree. Traffic afterwards continues the event numbers.
-stamp_wrap       Latency 511 over 3,200 crossings, with clusters and triggers on the two
-                 crossings each side of every multiple of 512, so selected crossings fall on
-                 both sides of every 9-bit stamp wrap and of the epoch bit.
-rate             The rate point. Every region gets a cluster with probability 0.8% per
-                 crossing (``+cluster_ppm``). A cluster lies inside one region: a seed pixel
-                 and each other pixel of its 2 x 2 block with probability one half, one phase
-                 for the cluster, and per pixel a pulse of exactly 9 T cycles, so ToT T is
-                 uniform in 1 to 15. Latency 400, and triggers at a mean of 3 MHz
-                 (``+trigger_khz``), with geometric gaps of mean 13.3 crossings, until
-                 ``+triggers`` (2,000) have been sent. Hits start 420 crossings before the
-                 first selected crossing, so every triggered crossing meets the buffers in
-                 their steady state. Full model comparison, then at least 99.9% of the hits
-                 in triggered crossings must be read out, and no trigger may be dropped or
-                 lost. The figures are printed (see Rate point).
-column_burst     Rate traffic in every region, and one random column with a cluster in each of
-                 its regions in ``BUFFER_DEPTH + 4`` consecutive crossings, all triggered, so
-                 each of its regions fills with matched records awaiting readout. Clusters keep
-                 arriving in that column every third crossing for 240 crossings, one in three
-                 of them triggered. The column FIFO and its credits back up while the builder
-                 merges every column. Full model comparison, with the overflow flag wherever
-                 a record may be lost. The counters are read only once every event is out,
-                 because reads that meet the reply FIFO full behind the burst are dropped.
-pixcfg           A capture after reset gives all-zero chains. A configuration written into
-                 one column, and one written into all columns, read back word by word over a
-                 full turn. After a load, random hits on every pixel: masked pixels make no
-                 hits, the others do. Capture, reads and writes of the chains during data
-                 taking leave the hits as they were, and a later load makes the new chains
-                 active.
-inject_sweep     Injection at all nine phases with delays 4, 5 and two random ones, each with
-                 the auto-trigger. Every enabled pixel that is not masked is in the internal
-                 event (tag 0) of its crossing, with the programmed phase and the ToT of the
-                 response length (9 to 140 cycles). ``o_inject`` is high for exactly one
-                 cycle, in the programmed crossing and phase, on the enabled pixels only,
-                 masked ones included. Also: delay 2 and phase 12 act as 4 and 8, a second
-                 injection frame while one is pending is ignored, an injection without the
-                 auto-trigger gives no event, and an external trigger on the auto-trigger's
-                 crossing gives one event with the external tag and the internal flag.
-selftrig         Hit-OR groups loaded through the chain, all four in use, with some masked
-                 pixels. Hits in one to three regions on crossings 1 to 5 apart, under two
-                 truth tables and with CTRL bit 4 off. Exactly the crossings whose hit-OR
-                 index is enabled give internal events L crossings later, with that
-                 crossing's hits. External triggers on some self-triggered crossings merge
-                 into one event.
-upsets           A flip of a random bit in each copy of each of the six TMR registers, in
-                 random order, while hits and triggers run, then one flip in each copy of
-                 SELFTRIG. Every register reads its written value, ``CNT_TMR_CORRECTIONS``
-                 counts one per flip, every event is exact, and global pulse bit 0 clears
-                 the counters.
-monitoring       Counter frames rotate 0x10 to 0x1C, only in service slots, at logical frames
-                 that are multiples of 64 after reset and spaced by 5, 4 (for 3), 17 and 64
-                 after writes, with none at ratio 0. Every counter but ``CNT_TRIGGERS`` reads
-                 0, which never decreases. Then 24 reads back to back while eight large
-                 events fill the link. The model decides which reads find the reply FIFO
-                 full, the other replies must arrive in read order with the right values,
-                 and ``CNT_REPLY_DROPS``, read once the link is quiet, must count the
-                 dropped ones. At least one read must be dropped.
-strobe_errors    Six rounds of traffic at latency 100. In three the next regular strobe is
-                 left out in mid-traffic. In the other three an extra strobe at phase 2 to 8
-                 restarts the crossing rhythm once the front end is quiet, while the events
-                 of the traffic before are still being read out. ``CNT_STROBE_ERRORS`` is
-                 read after each round, after a missing and an extra strobe in one crossing,
-                 and after a counter clear, and every event and reply is checked against
-                 the model.
-latency_internal Latency writes against pending internal triggers, with one hit-OR group per
-                 column and SELFTRIG taking group 0 alone. A write while a hit-OR mark waits
-                 in the trigger map is rejected. Marks that arrive 3 cycles before and 6
-                 cycles after a write's decode fall on either side of the ``d + 2`` rule. A
-                 write with nothing pending is taken, and triggers after it use the new
-                 latency. Auto-triggered injections due 3 and 10 cycles after the write's
-                 decode block it, one due 11 cycles after does not, and an injection without
-                 the auto-trigger never does. The model must take five writes and reject
-                 four.
-load_masks       Six loads of a random configuration (half the pixels masked) into every
-                 column, each sent right after an injection frame with the auto-trigger and
-                 a delay of 4 to 6. Three pulses hit every region in each of the ten
-                 crossings around the load, and every crossing is triggered. The front end
-                 reports every edge and the model applies the masks, so every record and
-                 every ``o_inject`` pulse must match the configuration in force. The run
-                 must put edges and injections within a crossing of a load taking effect.
-clear_inject     Latency 32 with the auto-trigger on. An injection frame followed at once by
-                 a clear, for delays 4 to 7 at all nine phases, so the injection falls from
-                 one cycle before the clear's decode ``d`` to ``d + 34``, with a trigger on
-                 the injected crossing and traffic after the clear. ``o_inject`` must match
-                 the model's ``d + 11`` cut-off and every event the Clear bounds. An
-                 injection that fires well before a clear keeps its auto-trigger.
-lanes_ratio      Traffic at every active lane count from the built count down to one, two
-                 rounds each, cycling through service ratios 0, 2, 4, 7 and 64, with the full
-                 event check. The lanes change only while the link is idle, and receiver
-                 errors are checked from the next alignment frame on.
-commands         A frame of every kind with one bit of its second symbol flipped, between
-                 good triggers on hits, then syncs with a valid second symbol other than 31,
-                 two good no-op frames and a global pulse to bit 4 alone.
-                 ``CNT_CMD_ERRORS`` is read after each, and every bad frame counts one error.
-internal_frames  Auto-triggered injections whose internal trigger falls on each of the four
-                 crossings of an ECR frame, then of a clear frame. The events of the clear
-                 frame's crossings must be header-only and incomplete, the others whole, and
-                 the model decides the event numbers around the ECR. ``o_inject`` is checked
-                 and all eight internal events must arrive.
-misaligned_syncs A two-nibble slip while the link alternates sync and no-op frames, so that
-                 at the old alignment every other frame starts with the sync frame's second
-                 symbol. The decoder must lose lock on eight misaligned syncs, never on a run
-                 of bad frames, relock and read out the triggers that follow exactly.
-matched_overflow In PRBS mode no event leaves, so matched records wait in their buffers. The
-                 other regions of column 0 first get more records than the column FIFO holds,
-                 then region 0 gets one record in each of ``BUFFER_DEPTH`` crossings, all
-                 triggered. One more record in that region must be lost, and its event must
-                 carry the overflow flag and no record.
-relock_selftrig  Self-triggers on every hit while the link slips one nibble three times, so
-                 the decoder loses lock and relocks at each of the other alignments. Internal
-                 triggers must go on while the decoder is unlocked, with none missing or
-                 repeated.
-truncation       On a build of more than 1,024 regions, three triggered crossings: one with a
-                 record in every region, one with exactly 1,024 records and one with 1,025.
-                 The first and last must be cut at 1,024 records with the truncated flag, and
-                 the second must arrive whole.
-================ ==============================================================================
+================== ==============================================================================
+Test               What it checks
+================== ==============================================================================
+exact_hits         Random clusters of one to four pixels (spanning regions, one or two phases,
+                   ToT 0 to saturation) in 0.6% of regions per crossing, triggers on 60% of the
+                   crossings with hits and 2% of the others, at the latency given by
+                   ``+latency``. Full event and record comparison, then every counter read back.
+empty_latency      For each of the nine nibble phases, after a reset and lock, one trigger at
+                   each pattern position with nothing queued, at latency 32. The delay from the
+                   decode cycle of the trigger frame to the header entering the framer must be
+                   at most 48 cycles and the same for all 36 measurements. The value is
+                   printed. After each phase the test waits for its four events, then 500
+                   cycles more, and checks them against the model before the next reset.
+four_in_frame      Twelve frames with pattern 1111, each selected crossing carrying one to three
+                   clusters, so four events per frame with positions 0 to 3 in their tags.
+burst              Every region hit in one crossing (one large event), then 36 to 40 triggers on
+                   consecutive crossings, each selecting a crossing with exactly one hit, so each
+                   hit is in its own event. Dropped events are accepted only when the slot table
+                   can be full.
+registers          Reset values of every register, write and read back of every writable
+                   register with its reserved bits, writes to read-only addresses, reads of
+                   undefined addresses, a write cut by a read, a stray continuation, latency
+                   writes out of range (rejected, sticky STATUS bit 1, counter), the global
+                   pulse that clears the sticky bit, and every counter.
+bcr                Traffic with BCR frames, ECR frames and trigger frames carrying the BCR flag,
+                   so reported counts and event numbers restart where the specification says.
+clear              Two clears in the middle of traffic, with the outcomes of the Clear section
+                   and every later event exact.
+clear_ahead        Fifty-eight one-hit events move every slot pointer into its second ring
+                   turn. Then six large events outside the last column take slots 26 to 31,
+                   and two small events in the last column alone take slots 0 and 1 of the
+                   third turn. A clear is sent while one lane still carries the large events,
+                   so it finds the last column ahead of the builder and across the wrap. The
+                   events around the clear follow the Clear bounds, and traffic after it must
+                   be exact.
+reset              Chip reset in the middle of traffic. Events received before it must be a
+                   prefix of the expected stream. A command nibble is placed on the link in the
+                   first cycle after reset, and a pixel rises then and stays high into crossing 1,
+                   which must give no hit. After relock the traffic is checked in full.
+link_errors        Single and double bit errors in trigger, read, write, continuation, clear,
+                   BCR, ECR and sync frames, between good triggers on hits. Every corrupted frame
+                   is checked to be bad in the testbench, and CNT_CMD_ERRORS is read after each
+                   round. Then slips of one and of two nibbles: the decoder must lose lock
+                   (CNT_LOCK_LOSSES, STATUS bit 0), relock after 32 syncs at the new alignment,
+                   and read out the triggers that follow exactly.
+latency_change     An accepted decrease (400 to 100) after 400 crossings of hits, and an increase
+                   (100 to 400), with nothing in flight, read back, and triggers on both sides
+                   of the new ``V``. After the decrease, triggers select the skipped stamps
+                   1,024 crossings later, so an old record that was never freed would appear.
+                   Two accepted writes in a row (to 400, then 200), where the second must not
+                   move ``V`` back. A write rejected while 32 events are in flight,
+                   writes of 31 and MAX_LATENCY + 1, STATUS bit 1, its clear by global pulse and
+                   CNT_LATENCY_REJECTS. Traffic at the end confirms the latency in force.
+queue_full         PRBS mode (CTRL bit 2) with the PRBS checked on the lanes, then 104 triggers
+                   on consecutive crossings each selecting one hit. No event word may enter the
+                   framer in PRBS mode. After PRBS mode ends and the receiver relocks, exactly
+                   64 events must come out in order, exactly 32 of them with data and the rest
+                   dropped, the last with the lost flag, and CNT_LOST, CNT_DROPPED and
+                   CNT_TRIGGERS must agree. Traffic afterwards continues the event numbers.
+stamp_wrap         Latency 511 over 3,200 crossings, with clusters and triggers on the two
+                   crossings each side of every multiple of 512, so selected crossings fall on
+                   both sides of every 9-bit stamp wrap and of the epoch bit.
+rate               The rate point. Every region gets a cluster with probability 0.8% per
+                   crossing (``+cluster_ppm``). A cluster lies inside one region: a seed pixel
+                   and each other pixel of its 2 x 2 block with probability one half, one phase
+                   for the cluster, and per pixel a pulse of exactly 9 T cycles, so ToT T is
+                   uniform in 1 to 15. Latency 400, and triggers at a mean of 3 MHz
+                   (``+trigger_khz``), with geometric gaps of mean 13.3 crossings, until
+                   ``+triggers`` (2,000) have been sent. Hits start 420 crossings before the
+                   first selected crossing, so every triggered crossing meets the buffers in
+                   their steady state. Full model comparison, then at least 99.9% of the hits
+                   in triggered crossings must be read out, and no trigger may be dropped or
+                   lost. The figures are printed (see Rate point).
+column_burst       Rate traffic in every region, and one random column with a cluster in each of
+                   its regions in ``BUFFER_DEPTH + 4`` consecutive crossings, all triggered, so
+                   each of its regions fills with matched records awaiting readout. Clusters keep
+                   arriving in that column every third crossing for 240 crossings, one in three
+                   of them triggered. The column FIFO and its credits back up while the builder
+                   merges every column. Full model comparison, with the overflow flag wherever
+                   a record may be lost. The counters are read only once every event is out,
+                   because reads that meet the reply FIFO full behind the burst are dropped.
+pixcfg             A capture after reset gives all-zero chains. A configuration written into
+                   one column, and one written into all columns, read back word by word over a
+                   full turn. After a load, random hits on every pixel: masked pixels make no
+                   hits, the others do. Capture, reads and writes of the chains during data
+                   taking leave the hits as they were, and a later load makes the new chains
+                   active.
+inject_sweep       Injection at all nine phases with delays 4, 5 and two random ones, each with
+                   the auto-trigger. Every enabled pixel that is not masked is in the internal
+                   event (tag 0) of its crossing, with the programmed phase and the ToT of the
+                   response length (9 to 140 cycles). ``o_inject`` is high for exactly one
+                   cycle, in the programmed crossing and phase, on the enabled pixels only,
+                   masked ones included. Also: delay 2 and phase 12 act as 4 and 8, a second
+                   injection frame while one is pending is ignored, an injection without the
+                   auto-trigger gives no event, and an external trigger on the auto-trigger's
+                   crossing gives one event with the external tag and the internal flag.
+selftrig           Hit-OR groups loaded through the chain, all four in use, with some masked
+                   pixels. Hits in one to three regions on crossings 1 to 5 apart, under two
+                   truth tables and with CTRL bit 4 off. Exactly the crossings whose hit-OR
+                   index is enabled give internal events L crossings later, with that
+                   crossing's hits. External triggers on some self-triggered crossings merge
+                   into one event.
+upsets             A flip of a random bit in each copy of each of the six TMR registers, in
+                   random order, while hits and triggers run, then one flip in each copy of
+                   SELFTRIG. Every register reads its written value, ``CNT_TMR_CORRECTIONS``
+                   counts one per flip, every event is exact, and global pulse bit 0 clears
+                   the counters.
+monitoring         Counter frames rotate 0x10 to 0x1C, only in service slots, at logical frames
+                   that are multiples of 64 after reset and spaced by 5, 4 (for 3), 17 and 64
+                   after writes, with none at ratio 0. Every counter but ``CNT_TRIGGERS`` reads
+                   0, which never decreases. Then 24 reads back to back while eight large
+                   events fill the link. The model decides which reads find the reply FIFO
+                   full, the other replies must arrive in read order with the right values,
+                   and ``CNT_REPLY_DROPS``, read once the link is quiet, must count the
+                   dropped ones. At least one read must be dropped.
+strobe_errors      Six rounds of traffic at latency 100. In three the next regular strobe is
+                   left out in mid-traffic. In the other three an extra strobe at phase 2 to 8
+                   restarts the crossing rhythm once the front end is quiet, while the events
+                   of the traffic before are still being read out. ``CNT_STROBE_ERRORS`` is
+                   read after each round, after a missing and an extra strobe in one crossing,
+                   and after a counter clear, and every event and reply is checked against
+                   the model.
+latency_internal   Latency writes against pending internal triggers, with one hit-OR group per
+                   column and SELFTRIG taking group 0 alone. A write while a hit-OR mark waits
+                   in the trigger map is rejected. Marks that arrive 3 cycles before and 6
+                   cycles after a write's decode fall on either side of the ``d + 2`` rule. A
+                   write with nothing pending is taken, and triggers after it use the new
+                   latency. Auto-triggered injections due 3 and 10 cycles after the write's
+                   decode block it, one due 11 cycles after does not, and an injection without
+                   the auto-trigger never does. The model must take five writes and reject
+                   four.
+load_masks         Six loads of a random configuration (half the pixels masked) into every
+                   column, each sent right after an injection frame with the auto-trigger and
+                   a delay of 4 to 6. Three pulses hit every region in each of the ten
+                   crossings around the load, and every crossing is triggered. The front end
+                   reports every edge and the model applies the masks, so every record and
+                   every ``o_inject`` pulse must match the configuration in force. The run
+                   must put edges and injections within a crossing of a load taking effect.
+clear_inject       Latency 32 with the auto-trigger on. An injection frame followed at once by
+                   a clear, for delays 4 to 7 at all nine phases, so the injection falls from
+                   one cycle before the clear's decode ``d`` to ``d + 34``, with a trigger on
+                   the injected crossing and traffic after the clear. ``o_inject`` must match
+                   the model's ``d + 11`` cut-off and every event the Clear bounds. An
+                   injection that fires well before a clear keeps its auto-trigger.
+lanes_ratio        Traffic at every active lane count from the built count down to one, two
+                   rounds each, cycling through service ratios 0, 2, 4, 7 and 64, with the full
+                   event check. The lanes change only while the link is idle, and receiver
+                   errors are checked from the next alignment frame on.
+commands           A frame of every kind with one bit of its second symbol flipped, between
+                   good triggers on hits, then syncs with a valid second symbol other than 31,
+                   two good no-op frames and a global pulse to bit 4 alone.
+                   ``CNT_CMD_ERRORS`` is read after each, and every bad frame counts one error.
+internal_frames    Auto-triggered injections whose internal trigger falls on each of the four
+                   crossings of an ECR frame, then of a clear frame. The events of the clear
+                   frame's crossings must be header-only and incomplete, the others whole, and
+                   the model decides the event numbers around the ECR. ``o_inject`` is checked
+                   and all eight internal events must arrive.
+misaligned_syncs   A two-nibble slip while the link alternates sync and no-op frames, so that
+                   at the old alignment every other frame starts with the sync frame's second
+                   symbol. The decoder must lose lock on eight misaligned syncs, never on a run
+                   of bad frames, relock and read out the triggers that follow exactly.
+matched_overflow   In PRBS mode no event leaves, so matched records wait in their buffers. The
+                   other regions of column 0 first get more records than the column FIFO holds,
+                   then region 0 gets one record in each of ``BUFFER_DEPTH`` crossings, all
+                   triggered. One more record in that region must be lost, and its event must
+                   carry the overflow flag and no record.
+relock_selftrig    Self-triggers on every hit while the link slips one nibble three times, so
+                   the decoder loses lock and relocks at each of the other alignments. Internal
+                   triggers must go on while the decoder is unlocked, with none missing or
+                   repeated.
+truncation         On a build of more than 1,024 regions, three triggered crossings: one with a
+                   record in every region, one with exactly 1,024 records and one with 1,025.
+                   Each crossing drives its own row of pixels, so no pulse of an earlier
+                   crossing can still be high. The first and last must be cut at 1,024 records
+                   with the truncated flag, and the second must arrive whole. The counters are
+                   read after the three events, because the specification gives no cycle at
+                   which ``CNT_TRUNCATED`` counts an event during its build.
+clear_strobe       Five clears, each with an extra strobe one or two cycles after a regular
+                   strobe of the clear, in its 1st, 5th, 9th, 16th and 17th crossing. The
+                   one-cycle crossing has no phase 1, so the crossing after it is not counted.
+                   Hits and triggers on the three crossings each side of the first crossing
+                   after each clear. The crossing before it must be incomplete and that
+                   crossing must carry its data, and every event and counter is compared
+                   with the model.
+pixcfg_meet        Register reads across the end of a PIXCFG_DATA read at every offset modulo
+                   36 cycles, moved by early strobes, so that an ordinary reply and the
+                   PIXCFG_DATA reply meet the reply FIFO in the same cycle. The model checks
+                   both replies and their order.
+reply_drops        Two rounds of counter reads while large events fill one lane, so that reads
+                   meet the full reply FIFO, then ``CNT_REPLY_DROPS`` once the lane is quiet.
+                   The model decides from the fill cycle of every frame which reads are
+                   answered, and at least one read must be dropped.
+counter_saturation 65,600 missing strobes, so ``CNT_STROBE_ERRORS`` saturates at 0xFFFF and
+                   stays there, then triggers on hits checked exactly.
+================== ==============================================================================
 
 Configurations
 --------------
@@ -511,7 +531,10 @@ Stamps skipped by a decrease       latency_change
 Command errors of every kind       registers, link_errors, commands
 Single and double bit errors       link_errors
 Missing and extra strobes          strobe_errors
-Reply FIFO full (dropped reads)    monitoring
+Extra strobe inside a clear        clear_strobe
+Reply FIFO full (dropped reads)    monitoring, reply_drops
+Two replies meet the reply FIFO    pixcfg_meet
+Counter saturation                 counter_saturation
 Latency write against pending      latency_internal
 internal triggers
 Load near edges and injections     load_masks
@@ -521,14 +544,12 @@ Clear near a pending injection     clear_inject
 Not covered here
 ----------------
 
-Truncation past 1,024 records is reached only by ``truncation_48x40``, which
-fails at present and is listed in ``dv/known_failures``. Strobe errors and
-dropped register reads are predicted by the model and checked (strobe_errors,
-monitoring). The cases that the Bounds table makes model errors are kept
-out of the tests. No test puts an extra strobe at each of its eight offsets or
-inside a clear, the two strobe cases of the design review. The model counts
-the 16 crossings of a clear without the specification's rule for a crossing
-that has no phase-1 cycle, so it would need that rule before such a test. The
+Truncation past 1,024 records is reached only by ``truncation_48x40``.
+Strobe errors and dropped register reads are predicted by the model and
+checked (strobe_errors, monitoring, reply_drops). The cases that the Bounds
+table makes model errors are kept out of the tests. No test puts an extra
+strobe at each of its eight offsets with a pixel firing in every cycle, the
+first strobe case of the design review. The
 model checks the position of service frames only through the counter
 rotation, and the monitoring test checks their slots itself.
 
