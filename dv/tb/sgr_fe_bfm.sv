@@ -25,11 +25,15 @@ module sgr_fe_bfm
   // pixel p, a negative one lowers it.
   int changes[longint unsigned][$];
 
-  // Per-pixel state of every pixel that is high
-  int pulse_count[int];
+  // Per-pixel state. A hit crossing of -1 means none since reset.
+  int unsigned pulse_count[PIXELS] = '{default: 0};
+  int unsigned pixels_high = 0;
+  longint hit_crossing[PIXELS] = '{default: -1};
+  bit crossings_recorded = 1'b0;
+  bit masked[PIXELS] = '{default: 1'b0};
+
+  // Hits whose pixel is still high
   int open_hit[int];
-  longint hit_crossing[int];
-  bit masked[int];
 
   // Edges of the coming cycle, counted at the falling clock edge and
   // recorded as hits once that cycle's crossing and phase are known
@@ -87,12 +91,11 @@ module sgr_fe_bfm
 
   task automatic set_mask(int unsigned col, int unsigned row, int unsigned pixel, bit on);
     int unsigned index = pixel_index(col, row, pixel);
-    if (on) masked[index] = 1'b1;
-    else if (masked.exists(index)) masked.delete(index);
+    masked[index] = on;
   endtask
 
   task automatic clear_masks();
-    masked.delete();
+    masked = '{default: 1'b0};
   endtask
 
   task automatic pulse_at_cycle(int unsigned index, longint unsigned start, int unsigned length);
@@ -127,25 +130,25 @@ module sgr_fe_bfm
   endtask
 
   function automatic bit idle();
-    return changes.size() == 0 && pulse_count.size() == 0;
+    return changes.size() == 0 && pixels_high == 0;
   endfunction
 
   // Pulse counts, so that overlapping pulses on one pixel are one pulse
   function automatic bit count_up(int index);
-    if (!pulse_count.exists(index)) pulse_count[index] = 0;
     pulse_count[index]++;
     if (pulse_count[index] != 1) return 1'b0;
+    pixels_high++;
     drive_next[index] = 1'b1;
     drive_changed = 1'b1;
     return 1'b1;
   endfunction
 
   function automatic bit count_down(int index);
-    if (!pulse_count.exists(index) || pulse_count[index] == 0)
+    if (pulse_count[index] == 0)
       $fatal(1, "fe_bfm: pulse count underflow on pixel %0d at cycle %0d", index, now_cycle);
     pulse_count[index]--;
     if (pulse_count[index] != 0) return 1'b0;
-    pulse_count.delete(index);
+    pixels_high--;
     drive_next[index] = 1'b0;
     drive_changed = 1'b1;
     return 1'b1;
@@ -154,11 +157,12 @@ module sgr_fe_bfm
   // A leading edge in the current cycle
   function automatic void record_hit(int index);
     // crossing 0 is never recorded
-    if (now_crossing < 1 || masked.exists(index)) return;
+    if (now_crossing < 1 || masked[index]) return;
 
     // at most one hit per pixel and crossing, and a second pulse adds no ToT
-    if (hit_crossing.exists(index) && hit_crossing[index] == now_crossing) return;
+    if (hit_crossing[index] == now_crossing) return;
     hit_crossing[index] = now_crossing;
+    crossings_recorded = 1'b1;
     begin
       tb_hit_t hit;
       hit.col = index / 16 / REGION_ROWS;
@@ -209,7 +213,10 @@ module sgr_fe_bfm
     now_crossing = i_crossing;
     now_phase = i_phase;
 
-    if (now_crossing < 0 && hit_crossing.size() != 0) hit_crossing.delete();
+    if (now_crossing < 0 && crossings_recorded) begin
+      hit_crossing = '{default: -1};
+      crossings_recorded = 1'b0;
+    end
 
     // injection answers
     if (i_rst_n === 1'b1 && inject_answer !== i_inject)
