@@ -164,12 +164,19 @@ def run_one(row):
     lines[number - 1] = original.replace(row["old"], row["new"], 1)
     with open(target, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
+    # Each mutant builds for one short run, so an unoptimized build is cheaper in all
     result = subprocess.run([sys.executable, os.path.join(copy, "scripts", "run_tests.py"),
-                             "--jobs", "1", f"^{re.escape(row['test'])}$"],
+                             "--jobs", "1", "--opt-level", "0", f"^{re.escape(row['test'])}$"],
                             cwd=copy, capture_output=True, text=True, check=False)
     output = result.stdout
     if re.search(r"^build .* FAILED", output, re.M):
         return row, "no build"
+    # Only the testbench's own checks kill a mutant, never the runner's wall-clock limit
+    log = os.path.join(copy, "build", "test", f"{row['test']}.log")
+    if os.path.isfile(log):
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            if handle.read().rstrip().endswith("TIMEOUT"):
+                return row, "timed out"
     if re.search(r"^0 passed, [1-9]", output, re.M):
         return row, "killed"
     return row, "survived"
