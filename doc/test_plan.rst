@@ -462,9 +462,12 @@ in use the top-level C++ calls the column library (``Vsgr_column_*``) and
 contains no region.
 
 A run can carry ``timeout=SECONDS`` among its arguments, which the runner
-takes as its own time limit instead of passing it on, and
-``run_tests.py --build-jobs`` sets the compile jobs of each build. Runs with
-a time limit of their own, and their builds, start first.
+takes as its own time limit instead of passing it on. Builds and runs share
+one pool of jobs, and a build's runs start as soon as it is built, ahead of
+the builds still waiting. The builds of the long runs start first, and the
+48 x 40 and 96 x 80 builds are made one at a time because each needs several
+GB. ``run_tests.py --build-jobs`` (one by default) is the number of compile
+jobs, and of pool slots, that each build takes.
 
 ``make test`` runs every run of the list except the sweep below, the 48 x 40
 and 96 x 80 runs included, and ``make test-full`` runs the 96 x 80 runs alone.
