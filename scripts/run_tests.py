@@ -88,11 +88,13 @@ def build(suite, top, filelist, overrides, build_jobs, opt_level=1):
     os.makedirs(mdir, exist_ok=True)
     # A hierarchical build remakes its top makefile whenever a source is newer,
     # and Verilator leaves an unchanged makefile with its old time, so a stale
-    # one makes the build call itself without end. It is removed first.
-    stale = os.path.join(mdir, f"V{top}.mk")
-    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides) \
-            and os.path.exists(stale):
-        os.remove(stale)
+    # one makes the build call itself without end. It is removed first, with
+    # the record of the last verilation, or an unchanged source tree would
+    # skip verilation and leave no makefile at all.
+    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides):
+        for stale in (f"V{top}.mk", f"V{top}__verFiles.dat"):
+            if os.path.exists(os.path.join(mdir, stale)):
+                os.remove(os.path.join(mdir, stale))
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, check=False)
     log = os.path.join(BUILD, f"{suite}_{key}.build.log")
     with open(log, "w", encoding="utf-8") as handle:
