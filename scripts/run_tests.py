@@ -191,11 +191,10 @@ def priority(key, runs):
     return max(job[6] for job in runs), key[0] in ("top", "topenv"), regions(key)
 
 
-def schedule(runs_of, results, args):
+def schedule(runs_of, results, known, args):
     """Builds and runs share one pool of --jobs slots, and a build holds --build-jobs of
     them. The runs of a build are queued as soon as it is done, ahead of the builds
     still waiting, the longest first."""
-    known = known_failures()
     waiting = sorted(runs_of, key=lambda key: priority(key, runs_of[key]))
     ready = []
     active = {}
@@ -288,7 +287,7 @@ def main():
         for job in runs_of.pop(key):
             results[job] = (False, 0.0, "prepare failed")
             report(job, results[job], known)
-    schedule(runs_of, results, args)
+    schedule(runs_of, results, known, args)
 
     outcome = [(results[job][0], f"{job[0]}.{job[4]}" in known) for job in jobs]
     passed = sum(ok for ok, _ in outcome)
