@@ -582,7 +582,13 @@ fine_timing        Directed hit timing with the mode on, four rounds of 16 cases
                    The latency is 100, or MAX_LATENCY when that is lower. A round starts 24
                    crossings after the triggers of the one before, so that no buffer holds the
                    records of two rounds, and an event of a triggered crossing with any flag
-                   set fails.
+                   set fails. Before the rounds, one pixel converts in every cycle from before
+                   the end of reset to four cycles after it, and three pixels convert around
+                   the start of crossing 1 (in its first cycle, which dates the hit to
+                   crossing 0, and in its second and sixth). Where the link locks before the
+                   reset latency has passed, a trigger of crossing 1 must read exactly the two
+                   hits of its second and sixth cycles, and the front-end model's list is
+                   checked in every build.
 ================== ==============================================================================
 
 ``exact_hits``, ``inject_sweep`` and ``rate`` take ``+fine=0`` or ``+fine=1``,
@@ -658,17 +664,30 @@ successive events can read 0 0 1 1 0 0 but never 0 1 0 1, because the last
 event would go back to the first write. These bounds are looser than those
 of the specification and rest only on the link log and the receive cycles.
 
-The fine-time runs are ``exact_hits`` with the mode on and off at 4 x 4
-(one lane) and at 96 x 4 (four lanes, the build of the 96 x 4 corner with
-four-entry buffers and ``FINE_W`` 6), ``inject_sweep``, ``fine_switch`` and
-``fine_timing`` at 4 x 4, and ``fine_switch`` at 8 x 4 with two lanes.
-``exact_hits`` and ``fine_timing`` also run at 8 x 4 with two lanes,
-four-entry buffers and a maximum latency of 63 with ``FINE_W`` 1, and at
-4 x 8 with four lanes with ``FINE_W`` 6. ``FINE_W`` 1 and 6 are part of the
-parameter corners below, whose ``exact_hits`` runs have the mode on, and the
-sweep adds six more builds with the mode on (``sweep_exact_*_f1_*`` and
+The fine-time runs are these. The parameter corners below also build
+``FINE_W`` 1 and 6 and run ``exact_hits`` there with the mode on, and the
+sweep adds six more such builds (``sweep_exact_*_f1_*`` and
 ``sweep_exact_*_f6_*``), so that each of the two values meets both ends of
 every other parameter.
+
+============================= ==================================== ==============================
+Run                           Build                                Test
+============================= ==================================== ==============================
+exact_fine_on_4x4             4 x 4, one lane                      exact_hits, mode on
+exact_fine_off_4x4            4 x 4, one lane                      exact_hits, mode written off
+inject_sweep_fine_4x4         4 x 4, one lane                      inject_sweep, mode on
+fine_switch_4x4               4 x 4, one lane                      fine_switch
+fine_timing_4x4               4 x 4, one lane                      fine_timing
+fine_switch_8x4_2lanes        8 x 4, two lanes                     fine_switch
+exact_fine_on_96x4            96 x 4 corner, ``FINE_W`` 6          exact_hits, mode on
+exact_fine_off_96x4           96 x 4 corner, ``FINE_W`` 6          exact_hits, mode written off
+exact_8x4_d4_l63_f1           8 x 4, two lanes, depth 4,           exact_hits, mode on
+                              MAX_LATENCY 63, ``FINE_W`` 1
+fine_timing_8x4_d4_l63_f1     as above                             fine_timing
+exact_4x8_4lanes_f6           4 x 8, four lanes, ``FINE_W`` 6      exact_hits, mode on
+fine_timing_4x8_4lanes_f6     as above                             fine_timing
+rate_48x40_fine               48 x 40 rate point                   rate, mode on, no target
+============================= ==================================== ==============================
 
 Parameter corners
 ~~~~~~~~~~~~~~~~~
@@ -932,13 +951,16 @@ Verilator, so the crosses are covergroup bins instead.
    * - Conversion with the pixel's discriminator low in the hit's cycle and its own
      - ``c_fine_conversion_without_disc``
      - fine_timing
+   * - Conversion in the first cycle after reset
+     - ``c_fine_conversion_first_cycle_after_reset``
+     - fine_timing
    * - Fine-flagged event with records at ``FINE_W`` 1, 4 and 6 (3 bins)
      - ``cg_fine.width.w1``, ``cg_fine.width.w4``, ``cg_fine.width.w6``
      - the ``FINE_W`` 1 and 6 runs, exact_fine_on_4x4
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
-``dv/coverage/cover_points`` lists all 111 points, 69 covergroup bins and 42
+``dv/coverage/cover_points`` lists all 112 points, 69 covergroup bins and 43
 properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:

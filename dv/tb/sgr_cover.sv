@@ -471,6 +471,7 @@ module sgr_cover
     header && header_seen_r && header_fine != last_fine_r && in_flight_r > 1);
   c_fine_hit_phase_8: cover property (@(posedge i_clk) hit_recorded && i_tdc_any && phase_r == PHASES - 1);
   c_fine_conversion_without_disc: cover property (@(posedge i_clk) hit_recorded && i_tdc_without_disc);
+  c_fine_conversion_first_cycle_after_reset: cover property (@(posedge i_clk) first_cycle_after_reset && i_tdc_any);
 
   // Chip reset
   c_reset_mid_traffic: cover property (@(posedge i_clk)

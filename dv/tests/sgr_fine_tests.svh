@@ -239,6 +239,9 @@ function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]
     longint unsigned e = conversions[n] - 1;
     if (crossing_of_cycle(e) == last_crossing) continue;
     last_crossing = crossing_of_cycle(e);
+
+    // reset, crossing 0 and the cycles before it are never recorded
+    if (longint'(e) < longint'(cycle_of(1, 0))) continue;
     dates.push_back(e);
     date_codes.push_back(codes[n]);
   end
@@ -431,25 +434,94 @@ task automatic check_front_end_hits(timing_hit_t hits[$]);
                      hits[h].pixel, hits[h].col, hits[h].row, hits[h].crossing));
 endtask
 
-// Directed hit timing with the mode on. Each round places every case from
-// crossing s on and triggers s to s + 7. The next round starts 24 crossings
-// after this round's triggers, when its longest pulse (140 cycles) has ended
-// and its records have been read out. Rounds that overlapped would stack up
-// to eight records in a region and overflow four-entry buffers.
+// Conversions on one pixel in every cycle from before the reset ends to a few
+// cycles after it, all of them ignored. The release comes 10 cycles after the
+// call, and crossing 1 starts at least 11 cycles after the release.
+localparam int unsigned RESET_CONVERSIONS = 15;
+
+// The model settles a latency write as accepted only when every earlier
+// trigger and header is 3,000 cycles old, so the write waits this long
+localparam int unsigned LATENCY_WRITE_CROSSINGS = 360;
+
+task automatic reset_timing_cases(ref timing_case_t cases[$], output longint unsigned before_reset);
+  timing_case_t tc;
+  tick();
+  before_reset = cycle;
+  timing_crossing = 0;
+  tc = new_case("conversions through reset", 0);
+  for (int k = 2; k < 2 + int'(RESET_CONVERSIONS); k++) add_conversion(tc, before_reset + longint'(k));
+  drive_case(tc);
+  cases.push_back(tc);
+endtask
+
+// Cases around the start of crossing 1, the first crossing that is recorded.
+// A conversion in its first cycle is a hit of crossing 0, and one in its
+// second cycle is the first hit that counts.
+task automatic crossing_one_cases(ref timing_case_t cases[$]);
+  timing_case_t tc;
+  longint unsigned start = cycle_of(1, 0);
+  timing_crossing = 1;
+
+  tc = new_case("conversions in the first and sixth cycles of crossing 1", 1);
+  add_conversion(tc, start);
+  add_conversion(tc, start + 5);
+  cases.push_back(tc);
+
+  tc = new_case("pulse from phase 8 of crossing 0", 2);
+  add_pulse(tc, start - 1, 30);
+  cases.push_back(tc);
+
+  tc = new_case("pulse from phase 0 of crossing 1", 3);
+  add_pulse(tc, start, 30);
+  cases.push_back(tc);
+
+  foreach (cases[k]) if (k != 0) drive_case(cases[k]);
+endtask
+
+// Directed hit timing with the mode on. The reset cases run first and are
+// read out by a trigger at the reset latency, when the link locks in time for
+// it. Each round then places every case from crossing s on and triggers s to
+// s + 7. The next round starts 24 crossings after this round's triggers,
+// when its longest pulse (140 cycles) has ended and its records have been
+// read out. Rounds that overlapped would stack up to eight records in a
+// region and overflow four-entry buffers.
 task automatic test_fine_timing();
   int unsigned latency = (MAX_LATENCY < 100) ? MAX_LATENCY : 100;
   int unsigned rounds = 4;
+  timing_case_t reset_cases[$];
+  timing_hit_t reset_hits[$];
   timing_hit_t hits[$];
+  timing_hit_t all_hits[$];
+  longint unsigned before_reset;
+  longint reset_trigger;
+  bit reset_read;
   longint first;
   longint last;
   void'($value$plusargs("rounds=%d", rounds));
   void'($value$plusargs("latency=%d", latency));
   setup = $sformatf("%s latency %0d", setup, latency);
+
+  reset_timing_cases(reset_cases, before_reset);
   calib_reset();
+  if (epoch_reset_cycle < before_reset + 3 || epoch_reset_cycle + 4 > before_reset + 1 + RESET_CONVERSIONS)
+    fail($sformatf("reset released in cycle %0d, outside the conversions of cycles %0d to %0d", epoch_reset_cycle,
+                   before_reset + 2, before_reset + 1 + RESET_CONVERSIONS));
+  crossing_one_cases(reset_cases);
   lock_link();
-  program_latency(latency);
   fine_mode = 1'b1;
   set_ctrl(1'b0, 1'b0);
+
+  // crossing 1 is selected at the reset latency
+  reset_trigger = 1 + longint'(active_latency);
+  reset_read = reset_trigger >= u_cmd.next_frame_crossing() + 4;
+  if (reset_read) begin
+    u_cmd.trigger_at(longint'(reset_trigger), tag_for(reset_trigger));
+    wait_crossing(reset_trigger + LATENCY_WRITE_CROSSINGS);
+  end else begin
+    $display("fine_timing: the link locks after crossing %0d, too late for a trigger of crossing 1", crossing);
+  end
+  program_latency(latency);
+
   timing_cases.delete();
   first = u_cmd.frame_crossing_of(crossing + latency + 20);
   for (int round = 0; round < int'(rounds); round++) begin
@@ -466,12 +538,21 @@ task automatic test_fine_timing();
   wait_crossing(last + latency + 20);
   read_counters();
   drain();
+
+  // the front end lists the reset cases' hits whether or not they are read out
+  foreach (reset_cases[k]) expected_hits(reset_cases[k], reset_hits);
+  if (reset_hits.size() != 2)
+    fail($sformatf("the reset cases make 2 hits in crossing 1 by the rules, worked out %0d", reset_hits.size()));
   foreach (timing_cases[k]) expected_hits(timing_cases[k], hits);
-  check_front_end_hits(hits);
+  all_hits = reset_hits;
+  foreach (hits[h]) all_hits.push_back(hits[h]);
+  check_front_end_hits(all_hits);
   check_epoch();
-  check_timing_hits(hits, first - latency, last);
+  if (reset_read) check_timing_hits(all_hits, 1, last);
+  else check_timing_hits(hits, first - latency, last);
   check_fine_flags(1'b1);
-  $display("fine_timing: %0d cases, %0d hits checked", timing_cases.size(), hits.size());
+  $display("fine_timing: %0d cases, %0d hits checked, reset cases %0s", timing_cases.size() + reset_cases.size(),
+           hits.size() + (reset_read ? reset_hits.size() : 0), reset_read ? "read out" : "not triggered");
   check_link_clean();
 endtask
 
