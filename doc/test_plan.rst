@@ -738,9 +738,9 @@ other 96 x 80 runs. The measured figures of both are kept with the other
 results in the README.
 
 ``top.rate_48x40_fine`` (seed 105) is the same run with fine time on. Its
-records are about a quarter longer, so one lane is close to full and the
-trigger table fills in bursts. It prints the same figures with no target,
-and it still compares every event with the model and fails on any mismatch.
+records are about a quarter longer, so the one lane comes close to full. It
+prints the same figures with no target, and it still compares every event
+with the model and fails on any mismatch.
 
 Directed cases
 --------------
