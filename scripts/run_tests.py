@@ -5,6 +5,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -32,19 +33,24 @@ def read_runs(path):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            fields = line.split()
+            fields = shlex.split(line)
             if len(fields) < 3:
                 raise SystemExit(f"{path}: malformed run line: {line}")
             name, overrides, plusargs = fields[0], fields[1], fields[2:]
             overrides = [] if overrides == "-" else overrides.split(",")
             plusargs = [] if plusargs == ["-"] else plusargs
-            # timeout=SECONDS among the plusargs is the runner's own, for long runs
+            # timeout=SECONDS among the plusargs is the runner's own, for long runs,
+            # and so is build_error=TEXT, for a build that must stop with that error
             timeout = None
+            build_error = None
             for arg in list(plusargs):
                 if arg.startswith("timeout="):
                     timeout = int(arg.split("=", 1)[1])
                     plusargs.remove(arg)
-            runs.append((name, overrides, plusargs, timeout))
+                elif arg.startswith("build_error="):
+                    build_error = arg.split("=", 1)[1]
+                    plusargs.remove(arg)
+            runs.append((name, overrides, plusargs, timeout, build_error))
     return runs
 
 
@@ -136,6 +142,13 @@ def run(binary, plusargs, log, timeout):
     lines = [line for line in output.splitlines() if line.strip()]
     passed = code == 0 and any(line.strip() == "PASS" for line in lines[-5:])
     return passed, time.time() - start
+
+
+def refused(log, message):
+    """A build that had to fail passes only if every error it reported is the expected one."""
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        errors = [line for line in handle if line.startswith("%Error") and "Exiting due to" not in line]
+    return bool(errors) and all(message in line for line in errors)
 
 
 def known_failures():
@@ -242,10 +255,18 @@ def schedule(runs_of, results, known, args):
                     continue
                 ok, binary, build_log, seconds = future.result()
                 label = " ".join(item[3]) or "default"
-                print(f"build {item[0]} [{label}] {'ok' if ok else 'FAILED'} {seconds:.0f}s"
+                expected = not ok and all(job[7] and refused(build_log, job[7]) for job in runs_of[item])
+                state = "ok" if ok else ("stopped as expected" if expected else "FAILED")
+                print(f"build {item[0]} [{label}] {state} {seconds:.0f}s"
                       + ("" if ok else f" (see {os.path.relpath(build_log, ROOT)})"), flush=True)
                 for job in runs_of[item]:
-                    if ok:
+                    if job[7]:
+                        stopped = not ok and refused(build_log, job[7])
+                        note = (f"built, but must stop with: {job[7]}" if ok else
+                                f"must stop with: {job[7]}, see {os.path.relpath(build_log, ROOT)}")
+                        results[job] = (stopped, seconds, note)
+                        report(job, results[job], known)
+                    elif ok:
                         ready.append((job, binary))
                     else:
                         results[job] = (False, 0.0, "build failed")
@@ -266,12 +287,12 @@ def main():
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
-        for name, overrides, plusargs, timeout in read_runs(runs_file):
+        for name, overrides, plusargs, timeout, build_error in read_runs(runs_file):
             full = f"{suite}.{name}"
             if args.filter and not re.search(args.filter, full):
                 continue
             jobs.append((suite, top, filelist, tuple(overrides), name, tuple(plusargs),
-                         timeout or args.timeout))
+                         timeout or args.timeout, build_error))
     if not jobs:
         print("no test matched")
         print("0 passed, 1 failed")
