@@ -139,7 +139,11 @@ def draw(args):
                         continue
                     if (cand[0], str(cand[1])) not in taken:
                         per_kind[cand[3]].append((unit, test) + cand)
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # A row that left the table keeps its id, so new rows number on from every id the table's history holds
+    history = subprocess.run(["git", "log", "-p", "--format=", "--", TABLE], cwd=ROOT,
+                             capture_output=True, text=True, check=True).stdout
+    used = [int(number) for number in re.findall(r"^[+-]M(\d+)\t", history, re.M)]
+    next_id = max([int(row["id"][1:]) for row in rows] + used, default=0) + 1
     kinds = {"control": sum(r["kind"] == "control" for r in rows),
              "data": sum(r["kind"] == "data" for r in rows)}
     control_share = (len(rows) + args.count) // 2 - kinds["control"]
