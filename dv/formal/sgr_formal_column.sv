@@ -223,6 +223,92 @@ module sgr_formal_column
     !u_column.granting_r || ((arbiter_requests[REGION_ROWS-1:0] & ~region_req) == '0
         && (!u_column.up_grant_r[0] || region_req[u_column.up_row_r[0][1:0]])));
 
+  // Record codes
+  // The stand-in regions make each record from its slot and row, with the
+  // same functions as below. The column must carry the fine codes of the
+  // fired pixels with the record's slot and row and read the others as zero.
+  typedef struct packed {
+    slot_t slot;
+    logic [ROW_W-1:0] row;
+    logic [REGION_PIXELS-1:0][PHASE_W-1:0] phase;
+    logic [REGION_PIXELS-1:0][TOT_W-1:0] tot;
+    logic [REGION_PIXELS-1:0][FINE_W-1:0] fine;
+  } entry_t;
+
+  function automatic logic [PHASE_W-1:0] expected_phase(input slot_t slot,
+                                                        input logic [ROW_W-1:0] row,
+                                                        input int unsigned pixel);
+    return (pixel == 0) ? '0 : PHASE_W'(pixel + slot + 3 * row);
+  endfunction
+
+  function automatic logic [FINE_W-1:0] expected_fine(input slot_t slot,
+                                                      input logic [ROW_W-1:0] row,
+                                                      input int unsigned pixel);
+    return FINE_W'(({slot, row} >> pixel) ^ pixel);
+  endfunction
+
+  function automatic logic entry_codes_ok(input entry_t entry);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+      ok &= entry.phase[pixel] == expected_phase(entry.slot, entry.row, pixel)
+          && entry.fine[pixel] == expected_fine(entry.slot, entry.row, pixel);
+    end
+    return ok;
+  endfunction
+
+  logic column_valid;
+  col_record_t column_record;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] column_fine;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] decoded_fine;
+
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+      decoded_fine[pixel] = '0;
+      if (expected_phase(column_record.slot, column_record.row, pixel) < PHASE_W'(PHASES)) begin
+        decoded_fine[pixel] = expected_fine(column_record.slot, column_record.row, pixel);
+      end
+    end
+  end
+
+  a_record_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !column_valid || column_fine == decoded_fine);
+
+  // Induction helpers for the codes. A region's record slot is the one of
+  // the column stage that holds its grant, and records in the down stage
+  // and the FIFO keep their codes.
+  for (genvar row = 0; row < REGION_ROWS; row++) begin : g_code_row
+    m_region_row :
+    assume property (@(posedge i_clk) u_column.g_region[row].u_region.row_r == ROW_W'(row));
+
+    a_fetch_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !u_column.g_region[row].u_region.read_valid_r
+          || (u_column.fetch_row_r[0] == ROW_W'(row)
+          && u_column.g_region[row].u_region.record_slot_r == u_column.fetch_slot_r[0]));
+    a_select_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !u_column.g_region[row].u_region.record_valid_r
+          || (u_column.select_row_r[0] == ROW_W'(row)
+          && u_column.g_region[row].u_region.record_slot_r == u_column.select_slot_r[0]));
+  end
+
+  a_down_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_column.down_valid_r[0] || entry_codes_ok(entry_t'(u_column.u_fifo.i_data)));
+
+  for (genvar index = 0; index < COL_FIFO_DEPTH; index++) begin : g_fifo_codes
+    logic [3:0] offset;
+    logic held;
+    assign offset = 4'(index) - u_column.u_fifo.rd_ptr_r;
+    assign held = 5'(offset) < u_column.u_fifo.count_r;
+
+    a_fifo_codes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !held || entry_codes_ok(entry_t'(u_column.u_fifo.mem_r[index])));
+  end
+
   sgr_column #(
       .REGION_ROWS (REGION_ROWS),
       .BUFFER_DEPTH(BUFFER_DEPTH),
@@ -238,9 +324,9 @@ module sgr_formal_column
       .i_tdc_code   (i_tdc_code),
       .o_inject     (),
       .o_cfg_dout   (),
-      .o_valid      (),
-      .o_record     (),
-      .o_record_fine(),
+      .o_valid      (column_valid),
+      .o_record     (column_record),
+      .o_record_fine(column_fine),
       .i_ready      (i_ready),
       .o_passed     (),
       .o_count      (),

@@ -1,5 +1,6 @@
 // Region stand-in for the column proof. It keeps the region's request and
-// record contract and leaves everything else free.
+// record contract, answers each grant with a record made from its row and the
+// granted slot, and leaves everything else free.
 module sgr_region
   import sgr_pkg::*;
 #(
@@ -41,6 +42,30 @@ module sgr_region
   logic read_valid_r;
   logic record_valid_r;
   slot_t read_slot_r;
+  slot_t record_slot_r;
+
+  // Row of this region, a free constant that the harness ties to the row
+  logic [ROW_W-1:0] row_r;
+
+  // Record of a slot and row, which the harness recomputes on the column
+  // output. Pixel 0 always fires, and the other pixels fire or not by
+  // their phase code. Pixels that did not fire get a code too, because the
+  // column must zero it.
+  function automatic logic [PHASE_W-1:0] stand_in_phase(input slot_t slot,
+                                                        input logic [ROW_W-1:0] row,
+                                                        input int unsigned pixel);
+    return (pixel == 0) ? '0 : PHASE_W'(pixel + slot + 3 * row);
+  endfunction
+
+  function automatic logic [FINE_W-1:0] stand_in_fine(input slot_t slot,
+                                                      input logic [ROW_W-1:0] row,
+                                                      input int unsigned pixel);
+    return FINE_W'(({slot, row} >> pixel) ^ pixel);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    row_r <= row_r;
+  end
 
   // A request stays up until its grant. Once granted, the region has no
   // other record of that slot, so it stays low until the read slot moves.
@@ -51,8 +76,12 @@ module sgr_region
       read_valid_r <= 1'b0;
       record_valid_r <= 1'b0;
       read_slot_r <= '0;
+      record_slot_r <= '0;
     end else begin
       read_slot_r <= i_read_slot;
+      if (i_grant) begin
+        record_slot_r <= i_read_slot;
+      end
       read_valid_r <= i_grant;
       record_valid_r <= read_valid_r;
       if (i_ctrl.clear || i_grant || i_read_slot != read_slot_r) begin
@@ -70,10 +99,14 @@ module sgr_region
 
   assign o_req = req_r;
   assign o_record_valid = record_valid_r;
-  // Payloads are zero, because the column properties are about control
-  assign o_record_phase = '0;
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+      o_record_phase[pixel] = stand_in_phase(record_slot_r, row_r, pixel);
+      o_record_fine[pixel] = stand_in_fine(record_slot_r, row_r, pixel);
+    end
+  end
+
   assign o_record_tot = '0;
-  assign o_record_fine = '0;
   assign o_inject = inject;
   assign o_match = match;
   assign o_overflow = overflow;

@@ -85,6 +85,7 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Column readout | Records leave in slot order | column.prove | `a_records_in_slot_order`, `a_push_in_read_window` | k-induction | 16 |
 | Column readout | Each gathered slot finishes within REGION_ROWS cycles with credit | column.prove | `a_slot_finishes` | k-induction | 16 |
 | Column readout | Every grant's record reaches the FIFO exactly 2 SEGMENTS + 2 cycles later, so records keep grant order without gaps | column.prove | `a_record_round_trip`, `a_record_after_grant` | k-induction | 16 |
+| Column readout | A record leaves with the fine codes its region gave it for the fired pixels, and zero codes for the others | column.prove | `a_record_fine` (harness) | k-induction | 16 |
 | Event builder | Events go out in queue order, header, records and end of one before the next | builder.prove | `a_item_sequence`, `a_slot_order` | k-induction | 4 |
 | Event builder | Each slot is released exactly once | builder.prove | `a_release_once`, `a_release_order`, `a_release_before_next`, `a_release_after_take` | k-induction | 4 |
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
@@ -182,7 +183,12 @@ the invariants we added for it, and each is itself proved.
   arbiter holds requests that their regions still raise and none it has
   granted, records in flight keep grant order within the passed and read
   slots, and the last grants of a slot drain before the next one is gathered.
-  The step needs 16 cycles, the length of the settling line and a little more.
+  For the fine codes, a stand-in region that holds a fetched or selected
+  record has latched the slot of the column stage that carries it
+  (`a_fetch_slot`, `a_select_slot`), and the record in the down stage and
+  every record the FIFO holds carry the codes of their own slot and row
+  (`a_down_codes`, `a_fifo_codes`). The step needs 16 cycles, the length of
+  the settling line and a little more.
 - Event builder: the slot pointers of the trigger control side, the builder
   and each column lie within the four slots in use, the count FIFO holds the
   sums of the count table from the next slot on, every column FIFO holds
@@ -221,8 +227,19 @@ except the decoder's cover task.
   its grant, answers a grant with a record two cycles later and drops the request
   after a grant until the read slot moves. Trigger items take consecutive slots
   from 0 after a clear. A clear lasts at least 24 cycles (the specification's
-  lasts 136 or more). Record payloads are zero, fine codes included, so the
-  column proof says nothing about the fine codes. The column testbench checks
+  lasts 136 or more). The stand-in latches `i_read_slot` at its grant and
+  builds the record from that slot and its row, which is a free constant that
+  the harness ties to the row (`m_region_row`). Pixel 0 always has phase code
+  0, and pixel `p` above it has phase code `(p + slot + 3 row) mod 16`, so it
+  fired when that is below 9. The fine code of every pixel is the low
+  `FINE_W` bits of `({slot, row} >> p) ^ p`, fired or not. For example, the
+  record of slot 5 from row 2 has pixels 0 and 5 to 13 fired, and at FINE_W=1
+  their codes are 0, 1, 0, 0, 0, 0, 0, 1, 0 and 1, while pixels 3 and 15 carry
+  code 1 into the column, which must read them as zero. Each row bit and slot
+  bit sets the code of one pixel, so a record that leaves with the codes of
+  another slot or row, or of another pixel, can fail `a_record_fine`. Two
+  records whose differing bits fall on pixels that did not fire look the same
+  and are not told apart. ToT fields are zero, and the column testbench checks
   them.
 - Trigger control: crossings of nine cycles from a free starting count, so the
   32-bit wrap falls inside the depth, shortened by strobe errors as the
@@ -275,12 +292,17 @@ With the invariants of the expiry age limit in the proof, two faults fail the
 induction on a stronger assertion than the one they were planted for. The
 fault that shows the newest queue entry fails `a_event_held` (without that
 assertion it fails `a_events_in_queue_order`), and the one that holds a
-trigger while a group waits fails `a_stage_cur`.
+trigger while a group waits fails `a_stage_cur`. Likewise, since the column
+proof carries the fine-code invariants, the fault that keeps the arbiter's
+winning request set fails the induction on `a_arbiter_busy` and
+`a_granted_rows` instead of `a_arbiter_candidate`. Its row names
+`a_granted_rows`, which that fault breaks directly.
 
-Five faults cover the fine codes. The merge takes the first column's codes
+Six faults cover the fine codes. The merge takes the first column's codes
 for a whole group, the item FIFO drops the codes, the region record takes its
-codes from the entry instead of the output register, and the buffer stores
-codes for pixels that did not fire or for the pixels whose pulse continues.
+codes from the entry instead of the output register, the buffer writes a new
+entry's codes at the read index or reads the record at the write index, and
+the column decode gives every pixel the code of pixel 0.
 
 btormc does not say which cover it missed. When `decoder.cover` fails, sby
 lists all four covers as unreached and writes a trace for each one that was
@@ -300,8 +322,8 @@ each with its reason. `make formal` reports them and does not fail on them.
 | decoder.cover | all four covers reached | cover | 180 | 48 s |
 | region_buffer.prove | pass | k-induction | 4 | 39 s |
 | region_buffer.cover | all covers reached | cover | 16 | 10 s |
-| column.prove | pass | k-induction | 16 | 63 s |
-| column.cover | all covers reached | cover | 40 | 8 s |
+| column.prove | pass | k-induction | 16 | 361 s |
+| column.cover | all covers reached | cover | 40 | 29 s |
 | ttc.prove | pass | k-induction | 4 | 111 s |
 | ttc.order | pass | k-induction | 4 | 419 s |
 | ttc.bmc | pass | bounded | 10 | 370 s |
@@ -317,3 +339,10 @@ their proof fail on the named property, 26 of 26, the five fine-code faults
 included. Three proof faults fail in the base case (FAIL), the cover fault
 leaves a cover unreached (FAIL), and the other 22 fail in the induction step
 (UNKNOWN). Only `a_drop_backlog` of the trigger control is still bounded.
+
+The fine codes then entered the column proof, and only the column tasks were
+run again. `run_formal.py column` passed both (the times in the table, with
+the mutant run sharing the machine), where the proof without the code
+invariants had taken 63 s, and `run_formal.py --faults column` caught all
+three column faults, the new decode fault included. The other tasks and
+faults were not run again, so the wall time above predates that change.
