@@ -629,7 +629,10 @@ in use the top-level C++ calls the column library (``Vsgr_column_*``) and
 contains no region.
 
 A run can carry ``timeout=SECONDS`` among its arguments, which the runner
-takes as its own time limit instead of passing it on. Builds and runs share
+takes as its own time limit instead of passing it on. A run with
+``build_error=TEXT`` passes only when its build stops with that error and no
+other (``column.fine7_refused`` checks that a column with ``FINE_W`` 7 is
+refused). Builds and runs share
 one pool of jobs, and a build's runs start as soon as it is built, ahead of
 the builds still waiting. The builds of the long runs start first, and the
 48 x 40 and 96 x 80 builds are made one at a time because each needs several
