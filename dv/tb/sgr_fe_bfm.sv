@@ -291,7 +291,7 @@ module sgr_fe_bfm
       hit.phase = previous_phase;
       hit.tot = 0;
       hit.cycle = now_cycle - 1;
-      hit.code = conversion.code;
+      hit.code = conversion.code & ((1 << FINE_W) - 1);
       hits.push_back(hit);
 
       // the ToT counts only in the discriminator pulse that holds the hit's cycle
@@ -323,12 +323,17 @@ module sgr_fe_bfm
     foreach (pulsed[n]) tdc_hit_next[pulsed[n]] = 1'b0;
     if (pulsed.size() != 0) tdc_changed = 1'b1;
     pulsed.delete();
+    // Two conversions of one pixel in a cycle are one pulse with the code
+    // driven last, so only that one goes on to the hit list
     if (conversions.exists(next_cycle)) begin
       foreach (conversions[next_cycle][n]) begin
         automatic int index = conversions[next_cycle][n].index;
+        automatic int earlier = -1;
+        foreach (converting[k]) if (converting[k].index == index) earlier = k;
         tdc_hit_next[index] = 1'b1;
         tdc_code_next[FINE_W*index+:FINE_W] = FINE_W'(conversions[next_cycle][n].code);
-        pulsed.push_back(index);
+        if (earlier >= 0) converting.delete(earlier);
+        else pulsed.push_back(index);
         converting.push_back(conversions[next_cycle][n]);
       end
       tdc_changed = 1'b1;
