@@ -8,10 +8,12 @@ package sgr_scoreboard_pkg;
 
   // A CTRL write decoded in d reaches the encoder in d + 2, a header frame is
   // filled at least 2 cycles after its take, and the tenth event word before
-  // it at least 1 cycle before
+  // it at least 1 cycle before. An external trigger decoded in d is decided
+  // in d + 4 at the earliest, and its header cannot be taken before that.
   localparam longint unsigned FINE_WRITE_DELAY = 2;
   localparam longint unsigned FINE_HEADER_LEAD = 2;
   localparam longint unsigned FINE_TENTH_LAG = 1;
+  localparam longint unsigned FINE_DECISION_DELAY = 4;
 
   // A window edge as it was read out: the reported count of its event and
   // the phase and ToT of its pixel
@@ -61,6 +63,7 @@ package sgr_scoreboard_pkg;
     int unsigned fine_words = 0;
     bit fine_event = 0;
     int unsigned fine_events = 0;
+    int unsigned fine_either = 0;
     int unsigned fine_records = 0;
 
     function new(string setup, int unsigned seed);
@@ -112,6 +115,7 @@ package sgr_scoreboard_pkg;
       longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF;
       longint unsigned take;
       bit found = 0;
+      bit other = 0;
       if (k == 0) begin
         fine_take = 0;
         fine_words = 0;
@@ -120,15 +124,20 @@ package sgr_scoreboard_pkg;
       end
       if (got.tenth_known && frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG > lo)
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
+      if (exp.external && exp.decode_cycle + FINE_DECISION_DELAY > lo) lo = exp.decode_cycle + FINE_DECISION_DELAY;
       if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
 
       // candidates: lo itself and every cycle in which a write reaches the encoder
       take = lo;
-      if (take <= hi && fine_in_force(exp, take) == got.fine) found = 1;
+      if (take <= hi) begin
+        if (fine_in_force(exp, take) == got.fine) found = 1;
+        else other = 1;
+      end
       foreach (exp.fine_write_cycle[n]) begin
         longint unsigned at = exp.fine_write_cycle[n] + FINE_WRITE_DELAY;
-        if (found || at <= lo || at > hi) continue;
-        if (fine_in_force(exp, at) == got.fine) begin
+        if (at <= lo || at > hi) continue;
+        if (fine_in_force(exp, at) != got.fine) other = 1;
+        else if (!found) begin
           take = at;
           found = 1;
         end
@@ -138,6 +147,7 @@ package sgr_scoreboard_pkg;
                                          what, got.fine, !got.fine, lo, hi));
         take = lo;
       end
+      if (found && other) fine_either++;
       fine_take = take;
       fine_words = got.data_words;
       fine_event = got.fine;
@@ -435,9 +445,9 @@ package sgr_scoreboard_pkg;
     endfunction
 
     function void summary();
-      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut; %0d events and %0d records with fine codes",
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut; %0d events and %0d records with fine codes, %0d events that may take either format",
                setup, seed, events_checked, records_checked, replies_checked, replies_dropped, dropped_seen,
-               incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records);
+               incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records, fine_either);
     endfunction
 
   endclass
