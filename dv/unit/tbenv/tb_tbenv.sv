@@ -1008,6 +1008,45 @@ module tb_tbenv;
     u_rx.events.delete();
   endtask
 
+  // An event whose fine-time field disagrees with its header flag: three
+  // records with codes that are never zero, sent with the field left out
+  // under a set flag, or put in under a clear one. The receiver must flag an
+  // error or give records other than those meant.
+  task automatic expect_fine_mismatch(input string what, input bit flag, input bit with_codes);
+    tb_event_t ev;
+    tb_record_t record;
+    tb_record_t meant[$];
+    bitq_t bits;
+    int unsigned prev_col;
+    int unsigned prev_row;
+    int unsigned errors_before;
+    bit differs;
+    errors_before = u_rx.errors;
+    ev = random_header(3);
+    ev.fine = flag;
+    prev_col = 0;
+    prev_row = 0;
+    for (int i = 0; i < 3; i++) begin
+      record = random_record(prev_col, prev_row, 1'b1);
+      for (int p = 0; p < 16; p++) if (record.hitmap[p]) record.code[p][0] = 1'b1;
+      encode_record(bits, prev_col, prev_row, record, with_codes);
+      if (!flag) record.code = '0;
+      meant.push_back(record);
+      prev_col = record.col;
+      prev_row = record.row;
+    end
+    send_event_bits(ev, bits, 32'hFFFF_FFFF);
+    drain();
+    differs = u_rx.errors != errors_before || u_rx.events.size() != 1;
+    if (!differs) begin
+      differs = u_rx.events[0].records.size() != meant.size();
+      foreach (meant[i])
+        if (i < u_rx.events[0].records.size() && !same_record(u_rx.events[0].records[i], meant[i])) differs = 1'b1;
+    end
+    if (!differs) fail($sformatf("%s: the receiver gave the records meant and no error", what));
+    u_rx.events.delete();
+  endtask
+
   task automatic test_rx_errors();
     tb_link_frame_t frame;
     int unsigned errors_before;
@@ -1023,6 +1062,8 @@ module tb_tbenv;
     expect_rx_error("non-zero fill", literal("0 000  10101010  0 0001  0001  0000 1"), 1);
     expect_rx_error("row outside the matrix", literal("10 000 1100100  10101010  0 0001  0001"), 1);
     expect_rx_error("stray data word", literal("1"), 0);
+    expect_fine_mismatch("fine flag set, field missing", 1'b1, 1'b0);
+    expect_fine_mismatch("fine flag clear, field present", 1'b0, 1'b1);
 
     errors_before = u_rx.errors;
     frame.sync = 2'b10;

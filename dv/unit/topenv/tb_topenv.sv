@@ -215,6 +215,12 @@ module tb_topenv
     u_fe.pulse_with_code(pixel_index(0, 1, 1), u_fe.cycle_of(c + 1, 0), 1, 6);
     u_fe.pulse_with_code(pixel_index(0, 1, 1), u_fe.cycle_of(c + 1, 2), 1, 8);
 
+    // a code wider than FINE_W is driven and listed in its low bits, and two
+    // conversions of one pixel in one cycle are one pulse with the last code
+    u_fe.convert(0, 1, 2, c, 5, (1 << FINE_W) + 3);
+    u_fe.convert(0, 1, 3, c, 6, 1);
+    u_fe.convert(0, 1, 3, c, 6, 2);
+
     // waveform: the pulse one cycle after the first high cycle, the code held after it
     index = pixel_index(0, 0, 1);
     start = u_fe.cycle_of(c, 2);
@@ -263,7 +269,9 @@ module tb_topenv
       expect_equal("one-cycle pulses: second ToT", 1, found[1].tot);
       expect_equal("one-cycle pulses: second code", 6, found[1].code);
     end
-    expect_equal("fine hits", 10, u_fe.hits.size());
+    expect_hit("code wider than FINE_W", 0, 1, 2, c, 4, 0, 3 & ((1 << FINE_W) - 1));
+    expect_hit("two conversions in one cycle", 0, 1, 3, c, 5, 0, 2 & ((1 << FINE_W) - 1));
+    expect_equal("fine hits", 12, u_fe.hits.size());
   endtask
 
   // Frames for the model, built by hand
@@ -317,6 +325,10 @@ module tb_topenv
       foreach (exp[k].records[r]) ev.records.push_back(record_of(exp[k].records[r]));
       ev.record_count = ev.records.size();
       ev.header_cycle = exp[k].decode_cycle + 100;
+      ev.fine = 0;
+      ev.data_words = 0;
+      ev.fill_known = 0;
+      ev.tenth_known = 0;
       got.push_back(ev);
     end
   endfunction
@@ -477,7 +489,8 @@ module tb_topenv
   // Fine codes in the model's records, and the fine flag of events around a
   // CTRL write that sets bit 5. The write's continuation 3 is in the frame of
   // crossing 420, decoded in cycle 3908, so the encoder sees bit 5 set from
-  // 3910 on. Event 0 is decoded in 3728, event 1 in 3944, event 2 in 4088.
+  // 3910 on. Events 0 and 1 are triggered in the frame decoded in 3728, event
+  // 2 in 3944 and event 3 in 4088.
   task automatic test_model_fine();
     sgr_ref_model model = new(4, 4, 12, 1, 511);
     tb_event_t got[$];
@@ -497,7 +510,7 @@ module tb_topenv
     model.add_hit(hit(0, 1, 9, 340, 7, 1, 6));
     model.add_hit(hit(0, 1, 9, 340, 8, 1, 13));
 
-    model.add_frame(frame(1, 1, 400));
+    model.add_frame(frame(3, 1, 400));
     model.add_frame(frame(20, 2, 404));
     model.add_frame(frame(24, 0, 408));
     model.add_frame(frame(25, 0, 412));
@@ -508,50 +521,113 @@ module tb_topenv
 
     model.compute(rx);
     foreach (model.errors[n]) $fatal(1, "FAIL [topenv] model: %s", model.errors[n]);
-    expect_equal("fine: events", 3, model.events.size());
+    expect_equal("fine: events", 4, model.events.size());
     expect_equal("fine: CTRL bit 5 written", 1, model.regs[2][5]);
     expect_equal("fine: writes known to event 0", 1, model.events[0].fine_write_cycle.size());
     expect_equal("fine: write value", 1, model.events[0].fine_write_value[0]);
     expect_equal("fine: write cycle", 3908, model.events[0].fine_write_cycle[0]);
     expect_equal("fine: event 0 code of pixel 5", 9, model.events[0].records[0].rec.code[5]);
     expect_equal("fine: event 0 code of pixel 6", 2, model.events[0].records[0].rec.code[6]);
-    expect_equal("fine: event 1 code", 15, model.events[1].records[0].rec.code[0]);
+    expect_equal("fine: event 1 empty", 0, model.events[1].records.size());
+    expect_equal("fine: event 2 code", 15, model.events[2].records[0].rec.code[0]);
     expect_equal("fine: second hit of a pixel in a crossing keeps the first code", 6,
-                 model.events[2].records[0].rec.code[9]);
+                 model.events[3].records[0].rec.code[9]);
 
-    // event 0 surely old, event 1 surely new, event 2 follows
+    // events 0 and 1 surely old, 2 and 3 surely new
     as_received(model.events, got);
     place_header(got, 0, 3800);
-    got[1].fine = 1;
-    place_header(got, 1, 3990, 3950);
+    place_header(got, 1, 3810);
     got[2].fine = 1;
-    place_header(got, 2, 4200);
+    place_header(got, 2, 3990, 3950);
+    got[3].fine = 1;
+    place_header(got, 3, 4200);
     expect_equal("fine: flags within the bounds", 0, fine_board_failures(model.events, got));
 
-    // an old event with the new flag, a new event with the old flag
+    // each bound alone: the header filled before the write reaches the
+    // encoder, the tenth word before the header filled after it, and a
+    // trigger decoded after it
     got[0].fine = 1;
+    got[1].fine = 1;
     expect_equal("fine: new flag on a header filled before the write", 1, fine_board_failures(model.events, got) != 0);
     got[0].fine = 0;
     got[1].fine = 0;
-    got[2].fine = 0;
+    place_header(got, 0, 4000, 3920);
+    place_header(got, 1, 4010);
     expect_equal("fine: old flag after the tenth word bound", 1, fine_board_failures(model.events, got) != 0);
-
-    // with event 1 open, either flag fits it, but never back to the old one after the new
-    place_header(got, 1, 3990);
-    expect_equal("fine: old flag while open", 0, fine_board_failures(model.events, got) != 0);
-    got[2].fine = 1;
-    expect_equal("fine: one change in the open window", 0, fine_board_failures(model.events, got));
-    got[1].fine = 1;
+    place_header(got, 0, 4000);
     got[2].fine = 0;
+    place_header(got, 2, 4030);
+    expect_equal("fine: old flag on a trigger decoded after the write", 1, fine_board_failures(model.events, got) != 0);
+
+    // events 0 and 1 open, so either flag fits them, but never back to the old one after the new
+    got[2].fine = 1;
+    expect_equal("fine: old flags while open", 0, fine_board_failures(model.events, got));
+    got[1].fine = 1;
+    expect_equal("fine: one change in the open window", 0, fine_board_failures(model.events, got));
+    got[0].fine = 1;
+    expect_equal("fine: new flags while open", 0, fine_board_failures(model.events, got));
+    got[1].fine = 0;
     expect_equal("fine: back to the old flag", 1, fine_board_failures(model.events, got) != 0);
 
-    // a wrong code in an event with the flag, and the same code in one without
-    got[2].fine = 1;
-    got[1].records[0].code[0] = 14;
-    expect_equal("fine: wrong code", 1, fine_board_failures(model.events, got) != 0);
+    // the next header is taken only after the data words of the event
+    // before, so 200 of them push event 1 past the write
+    got[0].fine = 0;
     got[1].fine = 0;
-    got[2].fine = 1;
+    place_header(got, 1, 4100);
+    expect_equal("fine: open window before the data words", 0, fine_board_failures(model.events, got));
+    got[0].data_words = 200;
+    expect_equal("fine: take after the data words", 1, fine_board_failures(model.events, got) != 0);
+    got[0].data_words = 0;
+
+    // codes: a wrong one, those of two pixels swapped, a missing field read
+    // as zeros, and none compared without the flag
+    place_header(got, 0, 3800);
+    place_header(got, 1, 3810);
+    got[0].fine = 0;
+    got[1].fine = 0;
+    expect_equal("fine: clean again", 0, fine_board_failures(model.events, got));
+    got[2].records[0].code[0] = 14;
+    expect_equal("fine: wrong code", 1, fine_board_failures(model.events, got) != 0);
+    got[2].records[0].code[0] = 15;
+    place_header(got, 0, 4000);
+    place_header(got, 1, 4010);
+    got[0].fine = 1;
+    got[1].fine = 1;
+    got[0].records[0].code[5] = 2;
+    got[0].records[0].code[6] = 9;
+    expect_equal("fine: codes of two pixels swapped", 1, fine_board_failures(model.events, got) != 0);
+    got[0].records[0].code[5] = 0;
+    got[0].records[0].code[6] = 0;
+    expect_equal("fine: codes missing", 1, fine_board_failures(model.events, got) != 0);
+    got[0].fine = 0;
     expect_equal("fine: codes not compared without the flag", 0, fine_board_failures(model.events, got));
+  endtask
+
+  // Event numbers keep their low 6 bits: 68 empty events in 17 frames of
+  // four triggers, each header received 60 cycles after its frame's decode
+  task automatic test_model_event_numbers();
+    sgr_ref_model model = new(4, 4, 12, 1, 511);
+    tb_event_t got[$];
+    longint unsigned rx[$];
+
+    model.reset(100);
+    for (int n = 0; n < 32; n++) model.add_frame(frame(16, 31, 4 * n));
+    for (int n = 0; n < 17; n++) begin
+      tb_frame_t trigger_frame = frame(15, n % 16, 600 + 4 * n);
+      model.add_frame(trigger_frame);
+      for (int position = 0; position < 4; position++) rx.push_back(trigger_frame.decode_cycle + 60 + position);
+    end
+    model.compute(rx);
+    foreach (model.errors[n]) $fatal(1, "FAIL [topenv] model: %s", model.errors[n]);
+    expect_equal("event numbers: events", 68, model.events.size());
+    expect_equal("event number 63", 63, model.events[63].event_num);
+    expect_equal("event number 64 wraps", 0, model.events[64].event_num);
+    expect_equal("event number 67", 3, model.events[67].event_num);
+
+    as_received(model.events, got);
+    expect_equal("event numbers: clean", 0, fine_board_failures(model.events, got));
+    got[64].event_num = 6'd32;
+    expect_equal("event numbers: bit 5 of a wrapped number", 1, fine_board_failures(model.events, got) != 0);
   endtask
 
   // Adds one pixel to event k, in the record of its region or a new one
@@ -797,6 +873,7 @@ module tb_topenv
     test_fe_fine();
     test_model();
     test_model_fine();
+    test_model_event_numbers();
     test_model_strobe();
     test_model_truncated();
     if (load_crossings != 0) test_load(load_crossings);
