@@ -59,6 +59,10 @@ module sgr_lane_rx
   // The last event words, for the tenth before each header
   word_place_t recent_words[$];
 
+  // Header words that entered the framer since reset and have not been
+  // received yet, filled by the top-level testbench
+  tb_framer_entry_t framer_entries[$];
+
   typedef enum int {
     DECODE_OK,
     DECODE_MORE,
@@ -680,6 +684,22 @@ module sgr_lane_rx
     open_event.data_words = 0;
     open_event.fill_known = 1'b0;
     open_event.tenth_known = 1'b0;
+    open_event.framer_known = 1'b0;
+    open_event.framer_cycle = 0;
+    begin
+      int found = -1;
+      foreach (framer_entries[n]) begin
+        if (framer_entries[n].word == word) begin
+          found = n;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        open_event.framer_known = 1'b1;
+        open_event.framer_cycle = framer_entries[found].cycle;
+        repeat (found + 1) void'(framer_entries.pop_front());
+      end
+    end
     if (open_event.record_count > MAX_RECORDS) begin
       rx_error($sformatf("header with record count %0d", open_event.record_count));
     end
@@ -927,6 +947,7 @@ module sgr_lane_rx
       restart_all();
       logical_frames = 0;
       recent_words.delete();
+      framer_entries.delete();
     end else begin
       // The receiver's loops stay rolled, which keeps one copy of it in the build
       /*verilator unroll_disable*/

@@ -10,8 +10,11 @@ package sgr_scoreboard_pkg;
   // filled at least 2 cycles after its take, and the tenth event word before
   // it at least 1 cycle before. An external trigger decoded in d is decided
   // in d + 4 at the earliest, and its header cannot be taken before that.
+  // Where the testbench sees the framer, a header enters it at least 1 cycle
+  // after its take.
   localparam longint unsigned FINE_WRITE_DELAY = 2;
   localparam longint unsigned FINE_HEADER_LEAD = 2;
+  localparam longint unsigned FINE_ENTRY_LEAD = 1;
   localparam longint unsigned FINE_TENTH_LAG = 1;
   localparam longint unsigned FINE_DECISION_DELAY = 4;
 
@@ -126,6 +129,7 @@ package sgr_scoreboard_pkg;
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
       if (exp.external && exp.decode_cycle + FINE_DECISION_DELAY > lo) lo = exp.decode_cycle + FINE_DECISION_DELAY;
       if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
+      if (got.framer_known && got.framer_cycle - FINE_ENTRY_LEAD < hi) hi = got.framer_cycle - FINE_ENTRY_LEAD;
 
       // candidates: lo itself and every cycle in which a write reaches the encoder
       take = lo;

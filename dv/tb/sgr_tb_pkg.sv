@@ -82,7 +82,16 @@ package sgr_tb_pkg;
     bit tenth_known;
     longint unsigned tenth_port_cycle;
     int unsigned tenth_lane;
+    // Cycle in which the header entered the framer, where the testbench can see it
+    bit framer_known;
+    longint unsigned framer_cycle;
   } tb_event_t;
+
+  // A header word as it entered the framer
+  typedef struct {
+    longint unsigned cycle;
+    bit [63:0] word;
+  } tb_framer_entry_t;
 
   // One service frame as the lane receiver decoded it. The lane and the
   // lane frame slot are known once the receiver has seen slot 0 after reset.

@@ -109,7 +109,9 @@ module tb_top
     .i_cycle    (cycle)
   );
 
-  // Words and headers entering the framer, the observation point of the empty-event latency
+  // Words and headers entering the framer, the observation point of the
+  // empty-event latency. The receiver also gets each header word with its
+  // cycle, which bounds the cycle its fine flag was chosen in.
   longint unsigned framer_headers[$];
   longint unsigned framer_words[$];
 
@@ -118,7 +120,13 @@ module tb_top
   always @(posedge clk) begin
     if (u_dut.u_framer.i_word_valid && u_dut.u_framer.o_word_ready) begin
       framer_words.push_back(cycle);
-      if (u_dut.u_framer.i_word.control) framer_headers.push_back(cycle);
+      if (u_dut.u_framer.i_word.control) begin
+        tb_framer_entry_t entry;
+        entry.cycle = cycle;
+        entry.word = u_dut.u_framer.i_word.word;
+        framer_headers.push_back(cycle);
+        u_rx.framer_entries.push_back(entry);
+      end
     end
   end
 `endif

@@ -329,6 +329,7 @@ module tb_topenv
       ev.data_words = 0;
       ev.fill_known = 0;
       ev.tenth_known = 0;
+      ev.framer_known = 0;
       got.push_back(ev);
     end
   endfunction
@@ -558,6 +559,23 @@ module tb_topenv
     got[2].fine = 0;
     place_header(got, 2, 4030);
     expect_equal("fine: old flag on a trigger decoded after the write", 1, fine_board_failures(model.events, got) != 0);
+
+    // a header that entered the framer before the write reached the encoder
+    // was taken before it, however late its frame
+    got[0].fine = 1;
+    got[1].fine = 1;
+    got[2].fine = 1;
+    expect_equal("fine: new flags with the header frames filled late", 0, fine_board_failures(model.events, got));
+    got[0].framer_known = 1;
+    got[0].framer_cycle = 3905;
+    expect_equal("fine: new flag on a header that entered the framer first", 1,
+                 fine_board_failures(model.events, got) != 0);
+    got[0].framer_cycle = 3911;
+    expect_equal("fine: new flag on a header that entered the framer after", 0,
+                 fine_board_failures(model.events, got));
+    got[0].framer_known = 0;
+    got[0].fine = 0;
+    got[1].fine = 0;
 
     // events 0 and 1 open, so either flag fits them, but never back to the old one after the new
     got[2].fine = 1;
