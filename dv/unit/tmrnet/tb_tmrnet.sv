@@ -153,8 +153,8 @@ module tb_tmrnet #(
       REG_SELFTRIG,
       REG_PIXCFG_CTRL
   };
-  int reg_width[TMR_REGS] = '{9, 5, 16, 12, 16, 8};
-  logic [15:0] reg_mask[TMR_REGS] = '{16'h01FF, 16'h001F, 16'hFFFF, 16'hF0FF, 16'hFFFF, 16'h00FF};
+  int reg_width[TMR_REGS] = '{9, 6, 16, 12, 16, 8};
+  logic [15:0] reg_mask[TMR_REGS] = '{16'h01FF, 16'h003F, 16'hFFFF, 16'hF0FF, 16'hFFFF, 16'h00FF};
   logic [15:0] reg_reset[TMR_REGS] = '{16'd400, 16'(N_LANES - 1), 16'd64, 16'h0010, 16'h0000,
                                        16'h0000};
   logic [15:0] reg_value[TMR_REGS];
@@ -202,9 +202,9 @@ module tb_tmrnet #(
       {4'd0, 2'd0}: force g_netlist.dut.\u_latency.copy0_r = force_value[8:0];
       {4'd0, 2'd1}: force g_netlist.dut.\u_latency.copy1_r = force_value[8:0];
       {4'd0, 2'd2}: force g_netlist.dut.\u_latency.copy2_r = force_value[8:0];
-      {4'd1, 2'd0}: force g_netlist.dut.\u_ctrl.copy0_r = force_value[4:0];
-      {4'd1, 2'd1}: force g_netlist.dut.\u_ctrl.copy1_r = force_value[4:0];
-      {4'd1, 2'd2}: force g_netlist.dut.\u_ctrl.copy2_r = force_value[4:0];
+      {4'd1, 2'd0}: force g_netlist.dut.\u_ctrl.copy0_r = force_value[5:0];
+      {4'd1, 2'd1}: force g_netlist.dut.\u_ctrl.copy1_r = force_value[5:0];
+      {4'd1, 2'd2}: force g_netlist.dut.\u_ctrl.copy2_r = force_value[5:0];
       {4'd2, 2'd0}: force g_netlist.dut.\u_service_ratio.copy0_r = force_value;
       {4'd2, 2'd1}: force g_netlist.dut.\u_service_ratio.copy1_r = force_value;
       {4'd2, 2'd2}: force g_netlist.dut.\u_service_ratio.copy2_r = force_value;
@@ -263,16 +263,19 @@ module tb_tmrnet #(
       {2'd0, 3'd2}: `TMRNET_FORCE_D(0, 2)
       {2'd0, 3'd3}: `TMRNET_FORCE_D(0, 3)
       {2'd0, 3'd4}: `TMRNET_FORCE_D(0, 4)
+      {2'd0, 3'd5}: `TMRNET_FORCE_D(0, 5)
       {2'd1, 3'd0}: `TMRNET_FORCE_D(1, 0)
       {2'd1, 3'd1}: `TMRNET_FORCE_D(1, 1)
       {2'd1, 3'd2}: `TMRNET_FORCE_D(1, 2)
       {2'd1, 3'd3}: `TMRNET_FORCE_D(1, 3)
       {2'd1, 3'd4}: `TMRNET_FORCE_D(1, 4)
+      {2'd1, 3'd5}: `TMRNET_FORCE_D(1, 5)
       {2'd2, 3'd0}: `TMRNET_FORCE_D(2, 0)
       {2'd2, 3'd1}: `TMRNET_FORCE_D(2, 1)
       {2'd2, 3'd2}: `TMRNET_FORCE_D(2, 2)
       {2'd2, 3'd3}: `TMRNET_FORCE_D(2, 3)
       {2'd2, 3'd4}: `TMRNET_FORCE_D(2, 4)
+      {2'd2, 3'd5}: `TMRNET_FORCE_D(2, 5)
       default: fail("no such CTRL flop");
     endcase
   endtask
@@ -284,16 +287,19 @@ module tb_tmrnet #(
       {2'd0, 3'd2}: `TMRNET_RELEASE_D(0, 2)
       {2'd0, 3'd3}: `TMRNET_RELEASE_D(0, 3)
       {2'd0, 3'd4}: `TMRNET_RELEASE_D(0, 4)
+      {2'd0, 3'd5}: `TMRNET_RELEASE_D(0, 5)
       {2'd1, 3'd0}: `TMRNET_RELEASE_D(1, 0)
       {2'd1, 3'd1}: `TMRNET_RELEASE_D(1, 1)
       {2'd1, 3'd2}: `TMRNET_RELEASE_D(1, 2)
       {2'd1, 3'd3}: `TMRNET_RELEASE_D(1, 3)
       {2'd1, 3'd4}: `TMRNET_RELEASE_D(1, 4)
+      {2'd1, 3'd5}: `TMRNET_RELEASE_D(1, 5)
       {2'd2, 3'd0}: `TMRNET_RELEASE_D(2, 0)
       {2'd2, 3'd1}: `TMRNET_RELEASE_D(2, 1)
       {2'd2, 3'd2}: `TMRNET_RELEASE_D(2, 2)
       {2'd2, 3'd3}: `TMRNET_RELEASE_D(2, 3)
       {2'd2, 3'd4}: `TMRNET_RELEASE_D(2, 4)
+      {2'd2, 3'd5}: `TMRNET_RELEASE_D(2, 5)
       default: fail("no such CTRL flop");
     endcase
   endtask

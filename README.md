@@ -29,13 +29,13 @@ Software sees the registers through `sw/sgr_regs.h`.
 
 | Unit | Function |
 |---|---|
-| Pixel region | Leading-edge hits with crossing stamp, phase 0 to 8 and 4-bit ToT, one record per region and crossing, masks and injection enables |
-| Region buffer | 4 to 16 entries with a free list, matching by broadcast stamp with an epoch bit, expiry after L + D_EXP crossings, matched entries read by slot, record driven from an output register |
-| Column readout | Pipelined priority tree, credits, 16-entry FIFO, match counts at a fixed latency |
+| Pixel region | Hits from the pixels' fine TDC conversions, with crossing stamp, phase 0 to 8, a ToT of 4 bits counted on the discriminator and a fine code of `FINE_W` bits, one record per region and crossing, masks and injection enables |
+| Region buffer | 4 to 16 entries with a free list, fine codes in every entry, matching by broadcast stamp with an epoch bit, expiry after L + D_EXP crossings, matched entries read by slot, record driven from an output register |
+| Column readout | Pipelined priority tree, credits, 16-entry FIFO in flops with the fine codes of each record, match counts at a fixed latency |
 | Command decoder | 32-symbol DC-balanced table, lock and relock, two-nibble-slip detection, triggers, register access, BCR, ECR, clear, injection and global pulse |
 | Trigger control | Five units: frame intake, trigger maps, 32-slot table with broadcast and expiry, 64-entry event queue, and crossing control. Latency 32 to 511 with in-flight writes rejected, oldest valid crossing, clear, expiry age limit |
 | Event builder | Round-robin merge of the column FIFO heads, header with count and flags, truncation at 1,024 records |
-| Hit encoder | Address relative to the previous record, binary-tree hitmap, 64-bit words |
+| Hit encoder | Address relative to the previous record, binary-tree hitmap, phase and ToT, and with fine time on (`CTRL` bit 5, marked in header bit 23) a fine code for every fired pixel, packed into 64-bit words |
 | Output framer | 1 to 4 lanes, scrambler, service and alignment frames, PRBS-31, 66-to-8 gearbox |
 | Configuration | Triple-redundant registers with correction counters, 13 counters, pixel configuration chains with a separate active configuration |
 | Injection and self-trigger | Injection at a programmed crossing and phase with auto-trigger, hit-OR self-trigger on a programmable coincidence |
@@ -52,6 +52,13 @@ tests against the reference model.
 | BUFFER_DEPTH | 12 | 4 to 16 |
 | N_LANES | 4 | 1 to 4 |
 | MAX_LATENCY | 511 | 63 to 511 |
+| FINE_W | 4 | 1 to 6 |
+
+Each pixel has a discriminator input (`i_disc`) and a fine TDC interface, a
+one-cycle conversion pulse (`i_tdc_hit`) with its code of `FINE_W` bits
+(`i_tdc_code`). The conversion is the hit and sets its crossing, phase and
+code, and the discriminator pulse gives its ToT. The ports, the hit timing and
+the fine-time record field are specified in `doc/interface.rst`.
 
 ## Building and testing
 
