@@ -6,6 +6,7 @@ module tb_gate_reset;
   localparam int REGION_ROWS = 4;
   localparam int N_LANES = 1;
   localparam int PIXELS = REGION_COLS * REGION_ROWS * 16;
+  localparam int FINE_W = 4;
   localparam int CROSSING_CYCLES = 9;
   localparam int CMD_PHASE = 4;
   localparam int RESET_CYCLES = 12;
@@ -20,6 +21,8 @@ module tb_gate_reset;
   logic [3:0] cmd_data = 4'h0;
   logic cmd_valid = 1'b0;
   logic [PIXELS-1:0] disc = '0;
+  logic [PIXELS-1:0] tdc_hit = '0;
+  logic [PIXELS*FINE_W-1:0] tdc_code = '0;
   wire [PIXELS-1:0] inject;
   wire [N_LANES*8-1:0] lane_data;
 
@@ -30,6 +33,8 @@ module tb_gate_reset;
       .i_cmd_data (cmd_data),
       .i_cmd_valid(cmd_valid),
       .i_disc     (disc),
+      .i_tdc_hit  (tdc_hit),
+      .i_tdc_code (tdc_code),
       .o_inject   (inject),
       .o_lane_data(lane_data)
   );
