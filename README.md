@@ -117,10 +117,10 @@ otherwise.
 | Cover points of the test plan | every one hit | 103 of 103 | `make coverage` |
 | Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. Each of 21 planted faults fails its proof | `make formal` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
-| Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 13 s and 0.5 GB | `make lint-full` |
-| Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 30 s and 1.8 GB | `make lint-full` |
-| Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,192 ps on the paths between units | `make synth` |
-| Whole-chip estimate | none | 93.1 M cells, 17.3 M flops, 13.11 mm2 of cell area | `make synth` |
+| Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
+| Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
+| Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,186 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
+| Whole-chip estimate at `FINE_W` 4 | none | 126.7 M cells, 24.8 M flops, 18.27 mm2 of cell area | `make synth` |
 | Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | no unknown output in 3,000 cycles, and 301 events and 297 records as predicted (latency 100, seed 2), in 18 minutes | `make gate` |
 
 ### CI time on two cores
@@ -149,33 +149,37 @@ cores busy, and the largest items are the 96 x 80 runs and build and the
 
 ### Synthesis
 
-`make synth` (7.0 minutes with two jobs) gives these blocks at full size, on
-the ASAP7 RVT cells at the slow corner.
+`make synth` (20 minutes with two jobs, then 24 for its second pass, on the
+loaded 8-core machine) gives these blocks at full size, on the ASAP7 RVT cells
+at the slow corner. Its second pass runs the blocks whose size depends on
+`FINE_W` again at `FINE_W` 6, the widest code.
 
-| Block | Cells | Flops | Area (um2) | Worst slack (ps) |
-|---|---:|---:|---:|---:|
-| sgr_region | 11,831 | 2,198 | 1,662.5 | +1,502 |
-| sgr_column (80 rows, regions kept as instances) | 21,898 | 3,912 | 3,359.3 | +1,254 |
-| sgr_matrix (fan-out and sums, columns kept as instances) | 3,434 | 427 | 529.2 | +1,398 |
-| sgr_ttc (units kept as instances) | 6 | 0 | 0.6 | +1,157 |
-| sgr_ttc_intake | 2,517 | 269 | 313.3 | +1,142 |
-| sgr_ttc_maps | 18,359 | 2,049 | 2,414.5 | +1,637 |
-| sgr_ttc_table | 2,850 | 526 | 419.8 | +1,510 |
-| sgr_ttc_events | 16,588 | 3,746 | 2,556.2 | +1,493 |
-| sgr_ttc_control | 947 | 94 | 116.7 | +1,124 |
-| sgr_event_builder (96 columns) | 40,943 | 5,524 | 5,794.0 | +1,378 |
-| sgr_hit_encoder | 9,702 | 1,323 | 1,293.7 | +1,830 |
-| sgr_framer (4 lanes) | 9,725 | 2,134 | 1,531.7 | +1,974 |
-| sgr_config | 3,077 | 507 | 437.6 | +1,175 |
-| sgr_cmd_decoder | 1,113 | 243 | 171.9 | +1,272 |
-| sgr_inject | 439 | 64 | 59.7 | +1,877 |
-| sgr_timing | 229 | 39 | 31.0 | +1,280 |
+| Block | Cells | Flops | Area (um2) | Worst slack (ps) | At `FINE_W` 6: cells, flops, area, slack |
+|---|---:|---:|---:|---:|---|
+| sgr_region | 16,106 | 3,158 | 2,319.3 | +1,500 | 18,309, 3,638, 2,652.6, +1,516 |
+| sgr_column (80 rows, regions kept as instances) | 30,255 | 5,192 | 4,605.0 | +1,327 | 34,494, 5,832, 5,232.8, +1,274 |
+| sgr_matrix (fan-out and sums, columns kept as instances) | 3,434 | 427 | 529.2 | +1,178 | 3,434, 427, 529.2, +1,303 |
+| sgr_ttc (units kept as instances) | 6 | 0 | 0.6 | +1,157 | |
+| sgr_ttc_intake | 2,517 | 269 | 313.3 | +1,142 | |
+| sgr_ttc_maps | 18,359 | 2,049 | 2,414.5 | +1,637 | |
+| sgr_ttc_table | 2,850 | 526 | 419.8 | +1,510 | |
+| sgr_ttc_events | 16,588 | 3,746 | 2,556.2 | +1,373 | |
+| sgr_ttc_control | 947 | 94 | 116.7 | +1,124 | |
+| sgr_event_builder (96 columns) | 52,278 | 7,186 | 7,425.4 | +1,337 | 58,570, 8,018, 8,292.4, +1,365 |
+| sgr_hit_encoder | 12,860 | 1,590 | 1,657.4 | +1,789 | 14,513, 1,720, 1,855.3, +1,821 |
+| sgr_framer (4 lanes) | 9,725 | 2,134 | 1,531.7 | +2,004 | |
+| sgr_config | 3,093 | 510 | 439.6 | +1,185 | |
+| sgr_cmd_decoder | 1,113 | 243 | 171.9 | +1,272 | |
+| sgr_inject | 439 | 64 | 59.7 | +1,867 | |
+| sgr_timing | 229 | 39 | 31.0 | +1,280 | |
 
-The paths between units have +1,192 ps. The chip estimate is 93.1 M cells,
-17.3 M flops and 13.11 mm2 of cell area (7,680 regions, 96 columns, and the
-periphery and matrix once). The region's output register added 129 flops a
-region, and the column's record pick by region valid took 8,300 cells out of
-the column.
+The paths between units have +1,186 ps. The chip estimate at `FINE_W` 4 is
+126.7 M cells, 24.8 M flops and 18.27 mm2 of cell area (7,680 regions, 96
+columns, and the periphery and matrix once), where the state before fine time
+had 93.1 M cells, 17.3 M flops and 13.11 mm2. Nearly all of the growth is in
+the region, whose 3,158 flops now include 768 for the fine codes of its 12
+entries and 192 for the code pin register, the per-pixel code register and the
+record output. The second pass writes no chip estimate.
 
 The trigger-control units add up to more flops than the whole block did
 before the split, because synthesis no longer sees across their boundaries
@@ -184,11 +188,11 @@ crossing of stage 2 is read only by an assertion. Those two flag bits are
 also the two untimed pins of the `sgr_ttc` run.
 
 Each block is timed with the port delays of `syn/port_delays`, which make
-synth rewrote from the parents' timing for this state. After that rewrite the
-report still lists 12 ports whose parent drives or loads them up to 120 ps
-later than the file assumes (`sgr_ttc_events` `o_event` the most), so those
-blocks' figures are optimistic by at most that much, against slack of more
-than 1,100 ps.
+synth rewrote from the parents' timing for the fine-time ports. The report
+still lists five ports whose parent drives or loads them later than the file
+assumes, by up to 158 ps (the column's `i_ctrl`) and 70 ps on its
+`o_record_fine`, so those blocks' figures are optimistic by at most that
+much, against slack of more than 1,100 ps.
 
 ### Layout
 
