@@ -121,7 +121,7 @@ otherwise.
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,186 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
 | Whole-chip estimate at `FINE_W` 4 | none | 126.7 M cells, 24.8 M flops, 18.27 mm2 of cell area | `make synth` |
-| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | no unknown output in 3,000 cycles, and 301 events and 297 records as predicted (latency 100, seed 2), in 18 minutes | `make gate` |
+| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | no unknown output in 3,000 cycles, and 301 events and 297 records as predicted (latency 100, seed 2), in 25 minutes on the loaded machine, at `FINE_W` 4 with fine time off | `make gate` |
 
 ### CI time on two cores
 
@@ -207,7 +207,7 @@ flow's step times.
 
 | Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Result |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| region (macro, routed up to M5) | 13,681 | 1,857 | 466.3 | 49.8 | 762.0 | 23.6 | 0 | 41 | pass |
+| region (macro, routed up to M5, `FINE_W` 4) | 18,308 | 2,550 | 472.6 | 13.3 | 750.6 | 3.8 | 0 | 130 | pass |
 | event_builder (16 columns) | 14,650 | 1,786 | 662.6 | 11.5 | 904.8 | 3.0 | 0 | 119 | pass |
 | timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
 | inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
@@ -224,7 +224,7 @@ flow's step times.
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
 | slice (4 x 8 regions, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
-Every row ran with the present SDC. The event builder, timing and inject
+Every row ran with the present SDC. The region row is from the RTL with fine time, laid out on the loaded machine. The event builder, hit encoder and slice rows are from the RTL before fine time, and have not run with it. The event builder, timing and inject
 rows come from an earlier state whose RTL of those units is the same as now,
 and the other rows were run on the RTL of this state. For the slice and the maps unit
 the slack columns give the worst of both corners at the stage reached. The
