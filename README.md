@@ -224,9 +224,9 @@ flow's step times.
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
 | slice (4 x 8 regions, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
-Every row ran with the present SDC. The region row is from the RTL with fine time, laid out on the loaded machine. The event builder, hit encoder and slice rows are from the RTL before fine time, and have not run with it. The event builder, timing and inject
-rows come from an earlier state whose RTL of those units is the same as now,
-and the other rows were run on the RTL of this state. For the slice and the maps unit
+Every row ran with the present SDC. The region row is from the RTL with fine time, laid out on the loaded machine. The event builder, hit encoder and slice rows are from the RTL before fine time, and have not run with it. The timing and inject rows come from an earlier
+state whose RTL of those units is the same as now, and the other rows were
+run on the RTL of this state. For the slice and the maps unit
 the slack columns give the worst of both corners at the stage reached. The
 flow writes both timing models of the region macro from one two-corner
 session, and its BC model then gives the region outputs slow-corner delays
