@@ -8,15 +8,14 @@ package sgr_scoreboard_pkg;
 
   // A CTRL write decoded in d reaches the encoder in d + 2, a header frame is
   // filled at least 2 cycles after its take, and the tenth event word before
-  // it at least 1 cycle before. An external trigger decoded in d is decided
-  // in d + 4 at the earliest, and its header cannot be taken before that.
-  // Where the testbench sees the framer, a header enters it at least 1 cycle
-  // after its take.
+  // it at least 1 cycle before. An external trigger is decided no sooner
+  // than QUEUE_DECISION_DELAY cycles after its frame's decode, and its header
+  // cannot be taken before that. Where the testbench sees the framer, a
+  // header enters it at least 1 cycle after its take.
   localparam longint unsigned FINE_WRITE_DELAY = 2;
   localparam longint unsigned FINE_HEADER_LEAD = 2;
   localparam longint unsigned FINE_ENTRY_LEAD = 1;
   localparam longint unsigned FINE_TENTH_LAG = 1;
-  localparam longint unsigned FINE_DECISION_DELAY = 4;
 
   // A window edge as it was read out: the reported count of its event and
   // the phase and ToT of its pixel
@@ -127,7 +126,7 @@ package sgr_scoreboard_pkg;
       end
       if (got.tenth_known && frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG > lo)
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
-      if (exp.external && exp.decode_cycle + FINE_DECISION_DELAY > lo) lo = exp.decode_cycle + FINE_DECISION_DELAY;
+      if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY > lo) lo = exp.decode_cycle + QUEUE_DECISION_DELAY;
       if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
       if (got.framer_known && got.framer_cycle - FINE_ENTRY_LEAD < hi) hi = got.framer_cycle - FINE_ENTRY_LEAD;
 
