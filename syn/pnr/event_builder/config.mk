@@ -6,6 +6,7 @@ export VERILOG_TOP_PARAMS = REGION_COLS 16
 
 include $(dir $(DESIGN_CONFIG))../common.mk
 
-# The 16 column ports make 3,247 pins, so the die is sized for its pin
-# perimeter (about 312 um at two tracks a pin) rather than for its cells.
-export CORE_UTILIZATION = 25
+# The 16 column ports make 4,335 pins at FINE_W 4, so the die is sized for
+# its pin perimeter (about 416 um at two tracks a pin) rather than for its
+# cells.
+export CORE_UTILIZATION = 15
