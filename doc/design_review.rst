@@ -430,7 +430,9 @@ Review of per-pixel fine time
 Fine time adds a TDC conversion pulse and code per pixel, stores the code in
 the buffer entry and sends it in a fifth record field when CTRL bit 5 is set.
 A reviewer who had only the requirements and the plan worked the mode change,
-the hit timing and the budget through it.
+the hit timing and the budget through it. An ordinary cluster, pile-up,
+injection, masks, clear, overflow, truncation and ``FINE_W`` 1 were worked
+as well and held.
 
 .. list-table::
    :header-rows: 1
@@ -452,8 +454,13 @@ the hit timing and the budget through it.
        The model accepts either format for an event taken near the write, and
        the receiver decodes by the flag.
      - top-level ``fine_switch_4x4`` and ``fine_switch_8x4_2lanes``, which
-       write CTRL bit 5 eight times with events queued and in flight and
-       check every event's flag and records. Both pass.
+       pass. They write CTRL bit 5 eight times during random traffic, every
+       other write a frame ahead of four large events so that it lands while
+       they are queued and in flight. Every event and record is compared with
+       the model, and the flags in event order must follow the writes. The
+       ``encoder`` unit runs also toggle the mode at random between and
+       inside events, and check that each event's flag and records follow the
+       mode in the cycle its header is taken.
    * - An edge 20 ps before the clock edge that ends cycle ``k`` stops the TDC
        in cycle ``k``, but the first synchronizer flop misses it and the
        synchronized edge is seen one cycle later. A phase taken from the
@@ -466,19 +473,29 @@ the hit timing and the budget through it.
        crossing and phase and the code is taken in the same cycle. The
        synchronized discriminator only ends the pulse for the ToT.
      - top-level ``fine_timing_4x4``, ``fine_timing_8x4_d4_l63_f1`` and
-       ``fine_timing_4x8_4lanes_f6``: edges in the last cycle of a crossing
-       with their ToT, one-cycle pulses and gaps, and conversions without a
-       visible discriminator pulse. They check the rule at the ports and all
-       three pass. The metastability itself cannot be shown in simulation.
+       ``fine_timing_4x8_4lanes_f6``, which pass. Each round drives 16
+       directed cases, among them edges in the last cycle of a crossing with
+       pulses of 1 to 140 cycles, one-cycle pulses and gaps across a crossing
+       boundary and conversions without a discriminator pulse, and checks
+       each hit's crossing, phase, ToT and code against values worked out
+       from the hit timing rules. The ``region`` unit runs, ``FINE_W`` 1 and
+       6 included, check the same kinds of case against hand-worked records.
+       Both check the rule at the ports, because metastability cannot be
+       shown in simulation.
    * - The plan's area figures were low. The region also needs a code
        register per pixel, because the record closes up to nine cycles after
        the pulse, and a wider output register. It gains 896 flops at
        ``FINE_W`` 4 (43%) and 1,344 at 6, 6.9 M over the chip. At ``FINE_W`` 6
        the column FIFO is 3,776 bits, close to the 4,096-bit RAM threshold.
      - low
-     - Figures corrected in the architecture. The column FIFO stays in flops
-       at ``FINE_W`` 6.
-     - ``make synth`` at ``FINE_W`` 4, outside ``make test``. No synthesis
-       block is built at ``FINE_W`` 6, so no run checks the figures at 6.
-       ``make elab`` reads the region and a 96 x 4 top at ``FINE_W`` 6,
-       which shows only that they elaborate.
+     - Figures corrected in the architecture. As built, the TDC code pin
+       register adds one more code register per pixel, so a region gains 960
+       flops at ``FINE_W`` 4 and 1,440 at 6. The column FIFO stays in flops
+       at ``FINE_W`` 6, and ``sgr_column`` stops the elaboration of any build
+       whose FIFO would reach 4,096 bits.
+     - ``make synth``, outside ``make test``, which synthesizes the blocks
+       that depend on ``FINE_W`` at 4 and again at 6. It gives the region
+       3,158 and 3,638 flops, against 2,198 without fine time. The FIFO check
+       runs in every build at ``FINE_W`` 6, among them
+       ``column.column_rows80_fine6`` and the ``FINE_W`` 6 builds of
+       ``make elab``.
