@@ -40,15 +40,20 @@ The halves talk through three narrow paths:
                      |             |                      :
                      +- replies -> framer -> o_lane_data  :
 
-A hit is recorded in its region when its crossing ends and waits there. When a
-trigger frame is decoded, the TTC turns each trigger into a broadcast item
-that reaches all regions eight cycles later, and the regions holding a record
-of the selected crossing tag it with the trigger's slot and report a match
-bit. The match bits are counted on their way back, so the event builder knows
-the record count before any record is read and sends the header first. The
-column readouts then read the tagged records in slot order into their FIFOs,
-the builder merges them, the hit encoder packs them into 64-bit words and the
-framer sends them.
+A hit is a conversion pulse of the pixel's fine TDC (``i_tdc_hit``). It takes
+the crossing stamp and phase of the cycle before the pulse and the TDC's code
+(``i_tdc_code``), and its ToT is counted on the discriminator. A hit is
+recorded in its region when its crossing ends and waits there. When a trigger
+frame is decoded, the TTC turns each trigger into a broadcast item that
+reaches all regions eight cycles later, and the regions holding a record of
+the selected crossing tag it with the trigger's slot and report a match bit.
+The match bits are counted on their way back, so the event builder knows the
+record count before any record is read and sends the header first. The column
+readouts then read the tagged records in slot order into their FIFOs, the
+builder merges them, the hit encoder packs them into 64-bit words and the
+framer sends them. The fine codes travel with every record, and the encoder
+adds them to the record code of an event if CTRL bit 5 was set when it took
+the event's header.
 
 What is seen at the ports and in the registers is specified in the
 *Suttungr-ROC interface specification*. This document describes how the
@@ -347,7 +352,8 @@ bits plus row, slot and valid). The fine codes take ``16 FINE_W`` bits in
 each of the 16 FIFO entries and in each segment's down register, so the 96
 columns of the full matrix hold 122,880 fine-code flip-flops at the default
 ``FINE_W`` of 4 and 184,320 at 6. ``sgr_column`` stops the elaboration of a
-build whose FIFO would reach 4,096 bits.
+build whose FIFO would reach 4,096 bits, and of one with ``FINE_W`` outside
+1 to 6.
 
 For example, a slot with records in rows 3, 17 and 64 at 80 rows is
 gathered, granted in three consecutive cycles (rows 3, 17, 64), and pushed
@@ -1020,7 +1026,7 @@ Unit (delay)           Action while clear is high
 ====================== =======================================================
 TTC                    Triggers incomplete, maps held empty, queued data
                        events leave dropped, slot ring restarts at the end
-Regions (8 cycles)     Entries freed, list emptied, pulses and edges forgotten
+Regions (8 cycles)     Entries freed, list emptied, pulses and hits forgotten
 Column bases (1 cycle) Read control reset, arbiter and FIFO flushed, records
                        from grants in flight dropped
 Event builder          Current event ended, column heads dropped, count path
@@ -1058,10 +1064,10 @@ one-item-per-cycle rules of the bus and the item FIFO.
 Simulation and layout
 ---------------------
 
-The region dominates the cost of the matrix. At depth 12 three quarters of
-its flip-flops hold the per-pixel phase and ToT of the twelve entries, and
-the full matrix has 7,680 regions. The synthesis figures of every block are
-in the README.
+The region dominates the cost of the matrix. At depth 12 and ``FINE_W`` 4,
+2,304 of its 3,158 flip-flops hold the per-pixel phase code, ToT and fine
+code of the twelve entries, and the full matrix has 7,680 regions. The
+synthesis figures of every block are in the README.
 
 Both tools pay per region instance, so the builds are arranged around it.
 
