@@ -455,8 +455,8 @@ as well and held.
        the receiver decodes by the flag.
      - top-level ``fine_switch_4x4`` and ``fine_switch_8x4_2lanes``, which
        pass. They write CTRL bit 5 eight times during random traffic, every
-       other write a frame ahead of four large events so that it lands while
-       they are queued and in flight. Every event and record is compared with
+       other write started just ahead of four large events so that it lands
+       while they are queued and in flight. Every event and record is compared with
        the model, and the flags in event order must follow the writes. The
        ``encoder`` unit runs also toggle the mode at random between and
        inside events, and check that each event's flag and records follow the
