@@ -456,11 +456,11 @@ as well and held.
      - top-level ``fine_switch_4x4`` and ``fine_switch_8x4_2lanes``, which
        pass. They write CTRL bit 5 eight times during random traffic, every
        other write started just ahead of four large events so that it lands
-       while they are queued and in flight. Every event and record is compared with
-       the model, and the flags in event order must follow the writes. The
-       ``encoder`` unit runs also toggle the mode at random between and
-       inside events, and check that each event's flag and records follow the
-       mode in the cycle its header is taken.
+       while they are queued and in flight. Every event and record is
+       compared with the model, and the flags in event order must follow the
+       writes. The ``encoder`` unit runs also toggle the mode at random
+       between and inside events, and check that each event's flag and
+       records follow the mode in the cycle its header is taken.
    * - An edge 20 ps before the clock edge that ends cycle ``k`` stops the TDC
        in cycle ``k``, but the first synchronizer flop misses it and the
        synchronized edge is seen one cycle later. A phase taken from the
