@@ -1,8 +1,8 @@
-// One region of 4 x 4 pixels. The discriminators pass the synchronizer and the
-// TDC conversions and codes a pin register into the front end, which forms one
-// record per crossing, and the buffer keeps each record until a trigger
-// matches it or its expiry frees it. The region also
-// holds its segment of the column's configuration chain, its active pixel
+// One region of 4 x 4 pixels. The discriminators pass the synchronizer, and
+// the TDC conversions and codes pass one pin register, into the front end,
+// which forms one record per crossing. The buffer keeps each record until a
+// trigger matches it or its expiry frees it. The region also holds its
+// segment of the column's configuration chain, its active pixel
 // configuration, the injection pulses and its hit-OR line.
 module sgr_region
   import sgr_pkg::*;

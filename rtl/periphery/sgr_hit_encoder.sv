@@ -413,7 +413,7 @@ module sgr_hit_encoder
   a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_item_valid && !o_item_ready |=> i_item_valid && $stable(
-      i_item
+      {i_item, i_item_fine}
   ));
   a_word_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
