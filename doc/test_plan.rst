@@ -632,7 +632,8 @@ A run can carry ``timeout=SECONDS`` among its arguments, which the runner
 takes as its own time limit instead of passing it on. A run with
 ``build_error=TEXT`` passes only when its build stops with that error and no
 other (``column.fine7_refused`` checks that a column with ``FINE_W`` 7 is
-refused). Builds and runs share
+refused). Several errors are separated by ``|``, and the build must then
+report each of them and nothing else. Builds and runs share
 one pool of jobs, and a build's runs start as soon as it is built, ahead of
 the builds still waiting. The builds of the long runs start first, and the
 48 x 40 and 96 x 80 builds are made one at a time because each needs several
@@ -690,7 +691,19 @@ fine_timing_8x4_d4_l63_f1     as above                             fine_timing
 exact_4x8_4lanes_f6           4 x 8, four lanes, ``FINE_W`` 6      exact_hits, mode on
 fine_timing_4x8_4lanes_f6     as above                             fine_timing
 rate_48x40_fine               48 x 40 rate point                   rate, mode on, no target
+fine0_refused_4x4             4 x 4, one lane, ``FINE_W`` 0        build refused
+fine7_refused_4x4             4 x 4, one lane, ``FINE_W`` 7        build refused
 ============================= ==================================== ==============================
+
+A ``FINE_W`` outside 1 to 6 is refused at elaboration by ``sgr_top`` and by
+every ``sgr_column`` below it, so the two refused top-level runs expect both
+messages (``sgr_top: FINE_W 7 is outside 1 to 6`` and the same from
+``sgr_column``). Verilator prints the column's first. The column unit has its
+own ``fine0_refused`` and ``fine7_refused``, which expect the column's
+message alone. At ``FINE_W`` 0 the build also stops on the zero-width part
+selects and casts that the parameter makes in the RTL and the testbench, and
+Verilator reports those beside the range errors. Both runs at 0 are
+therefore listed in ``dv/known_failures``.
 
 Parameter corners
 ~~~~~~~~~~~~~~~~~

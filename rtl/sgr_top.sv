@@ -104,6 +104,10 @@ module sgr_top
   link_word_t word;
   logic word_ready;
 
+  if (FINE_W < 1 || FINE_W > FINE_W_MAX) begin : g_bad_fine
+    $error("sgr_top: FINE_W %0d is outside 1 to %0d", FINE_W, FINE_W_MAX);
+  end
+
   // Reset
   sgr_reset_sync u_reset_sync (
       .i_clk  (i_clk),

@@ -41,6 +41,7 @@ def read_runs(path):
             plusargs = [] if plusargs == ["-"] else plusargs
             # timeout=SECONDS among the plusargs is the runner's own, for long runs,
             # and so is build_error=TEXT, for a build that must stop with that error
+            # (several errors are separated by "|")
             timeout = None
             build_error = None
             for arg in list(plusargs):
@@ -145,10 +146,13 @@ def run(binary, plusargs, log, timeout):
 
 
 def refused(log, message):
-    """A build that had to fail passes only if every error it reported is the expected one."""
+    """A build that had to fail passes only if it reported every expected error and
+    every error it reported is one of them."""
+    expected = message.split("|")
     with open(log, encoding="utf-8", errors="replace") as handle:
         errors = [line for line in handle if line.startswith("%Error") and "Exiting due to" not in line]
-    return bool(errors) and all(message in line for line in errors)
+    return (all(any(text in line for line in errors) for text in expected)
+            and all(any(text in line for text in expected) for line in errors))
 
 
 def known_failures():
