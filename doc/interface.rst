@@ -173,7 +173,9 @@ hit with phase 4 and ToT 0.
 A pixel whose mask bit is set ignores conversions and makes no hits. The mask
 does not stop the ToT count of a hit made before it was loaded. Changing a
 mask takes effect at the next pixel configuration load (see Pixel
-configuration).
+configuration). A conversion that the mask ignores makes no hit and is not
+the pixel's previous hit, so after a load clears the mask, a later conversion
+in the same crossing makes the pixel's hit of that crossing.
 
 All hits of one region in one crossing form one *record*: the hitmap of the
 fired pixels, and the phase, ToT and fine code of each fired pixel.
