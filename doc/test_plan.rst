@@ -589,6 +589,20 @@ fine_timing        Directed hit timing with the mode on, four rounds of 16 cases
                    reset latency has passed, a trigger of crossing 1 must read exactly the two
                    hits of its second and sixth cycles, and the front-end model's list is
                    checked in every build.
+fine_mask          Mask loads inside a crossing, with the mode on, in three rounds of eight
+                   cases. Each round loads masks on four pixels, writes the chains with those
+                   masks cleared and four others set, and sends the load as the next command
+                   frame, so its decode cycle ``d`` is known in advance. The new masks apply
+                   from date ``d + 9``, and every case lies in the crossing of that date: a
+                   masked edge followed by a conversion after the load, which is the pixel's
+                   hit, a hit followed by masked conversions in its crossing and the next,
+                   which make no hit and leave its ToT whole, and conversions in exactly
+                   ``d + 9`` and ``d + 10``, alone and in pairs, with the mask cleared or set.
+                   The front-end model applies each mask from the same date. The test works out
+                   every hit from the rules of Hit timing and checks it in the received events
+                   and in the front-end model's list, and the model check runs as well. At
+                   nibble phase 0 the date ``d + 9`` is phase 1 of its crossing, and
+                   ``+nibble_phase=7`` moves it to phase 8.
 ================== ==============================================================================
 
 ``exact_hits``, ``inject_sweep`` and ``rate`` take ``+fine=0`` or ``+fine=1``,
@@ -682,6 +696,8 @@ inject_sweep_fine_4x4         4 x 4, one lane                      inject_sweep,
 fine_switch_4x4               4 x 4, one lane                      fine_switch
 fine_timing_4x4               4 x 4, one lane                      fine_timing
 fine_switch_8x4_2lanes        8 x 4, two lanes                     fine_switch
+fine_mask_4x4                 4 x 4, one lane                      fine_mask, load at phase 1
+fine_mask_4x4_phase7          4 x 4, one lane                      fine_mask, load at phase 8
 exact_fine_on_96x4            96 x 4 corner, ``FINE_W`` 6          exact_hits, mode on
 exact_fine_off_96x4           96 x 4 corner, ``FINE_W`` 6          exact_hits, mode written off
 exact_8x4_d4_l63_f1           8 x 4, two lanes, depth 4,           exact_hits, mode on

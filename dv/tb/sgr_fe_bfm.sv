@@ -36,6 +36,10 @@ module sgr_fe_bfm
   bit crossings_recorded = 1'b0;
   bit masked[PIXELS] = '{default: 1'b0};
 
+  // Mask changes keyed by the first hit date they apply to, so that the hit
+  // list can follow a configuration load to the cycle
+  bit mask_changes[longint unsigned][int];
+
   // Hits whose discriminator pulse is still running, so that their ToT counts
   int open_hit[int];
 
@@ -137,6 +141,15 @@ module sgr_fe_bfm
 
   task automatic clear_masks();
     masked = '{default: 1'b0};
+    mask_changes.delete();
+  endtask
+
+  // A mask value for the hits dated to the given cycle and later
+  task automatic set_mask_from(int unsigned col, int unsigned row, int unsigned pixel, bit on, longint unsigned date);
+    if (date <= now_cycle)
+      $fatal(1, "fe_bfm: mask change of pixel %0d of region (%0d,%0d) from cycle %0d is not in the future (now %0d)",
+             pixel, col, row, date, now_cycle);
+    mask_changes[date][int'(pixel_index(col, row, pixel))] = on;
   endtask
 
   // Fine TDC codes. Every leading edge that the model drives, a scheduled
@@ -388,6 +401,17 @@ module sgr_fe_bfm
             end
           end
         end
+      end
+    end
+
+    // masks in force for the hits dated to the previous cycle
+    if (mask_changes.size() != 0) begin
+      automatic longint unsigned due[$];
+      foreach (mask_changes[date]) if (date < now_cycle) due.push_back(date);
+      foreach (due[n]) begin
+        automatic bit pixels[int] = mask_changes[due[n]];
+        foreach (pixels[index]) masked[index] = pixels[index];
+        mask_changes.delete(due[n]);
       end
     end
 

@@ -161,6 +161,8 @@ typedef struct {
   bit disc_converts[$];
   longint unsigned conversion_cycle[$];
   int unsigned conversion_code[$];
+  longint unsigned mask_from[$];
+  bit mask_on[$];
 } timing_case_t;
 
 typedef struct {
@@ -197,10 +199,19 @@ function automatic int unsigned phase_of_cycle(longint unsigned at);
   return int'((longint'(at) - longint'(epoch_crossing0_cycle)) % 9);
 endfunction
 
+// Mask of a case's pixel for hits dated to cycle e. A mask entry holds from
+// its first date until the next entry.
+function automatic bit masked_at(timing_case_t tc, longint unsigned e);
+  bit on = 1'b0;
+  foreach (tc.mask_from[k]) if (tc.mask_from[k] <= e) on = tc.mask_on[k];
+  return on;
+endfunction
+
 // Hits of a case by the rules of Hit timing. A conversion in cycle c is a
-// hit of cycle e = c - 1 unless the pixel already has a hit in the crossing
-// of e. The ToT counts the phase-0 cycles from e to the end of the
-// discriminator run that holds e, up to the next hit's e.
+// hit of cycle e = c - 1 unless the pixel is masked for e or already has a
+// hit in the crossing of e. A masked conversion is no hit, so it neither
+// takes the crossing nor ends a count. The ToT counts the phase-0 cycles from
+// e to the end of the discriminator run that holds e, up to the next hit's e.
 function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]);
   longint unsigned conversions[$];
   int unsigned codes[$];
@@ -237,6 +248,7 @@ function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]
 
   foreach (conversions[n]) begin
     longint unsigned e = conversions[n] - 1;
+    if (masked_at(tc, e)) continue;
     if (crossing_of_cycle(e) == last_crossing) continue;
     last_crossing = crossing_of_cycle(e);
 
@@ -556,5 +568,216 @@ task automatic test_fine_timing();
   check_link_clean();
 endtask
 
+// ==== Mask loads inside a crossing ====
+
+// A load decoded in cycle d applies to hits dated to d + 9 and later
+localparam int unsigned LOAD_DATE_DELAY = 9;
+
+// Cases of a round, the load clears the mask of the first half and sets it
+// on the second, and the crossings triggered around the load
+localparam int unsigned MASK_CASES = 8;
+localparam int unsigned MASK_TRIGGERED = 4;
+
+// The same masks in every region, with injection and hit-OR group unused
+function automatic void mask_layout(output region_config_t layout[], input bit [15:0] mask);
+  layout = new[REGION_ROWS];
+  foreach (layout[y]) begin
+    layout[y].mask = mask;
+    layout[y].inject_enable = '0;
+    layout[y].group = '0;
+  end
+endfunction
+
+function automatic timing_case_t mask_case(string name, int unsigned slot, int unsigned pixel,
+                                           bit masked_before, bit masked_after, longint unsigned boundary);
+  timing_case_t tc = new_case(name, slot);
+  tc.pixel = pixel;
+  tc.mask_from.push_back(0);
+  tc.mask_on.push_back(masked_before);
+  tc.mask_from.push_back(boundary);
+  tc.mask_on.push_back(masked_after);
+  return tc;
+endfunction
+
+// One round. The old masks are loaded, the new ones written into the chains,
+// and the load goes out as the next command frame, decoded in cycle d. The
+// new masks apply from date d + 9, which falls in crossing X at phase q, and
+// every case sits in X (one also in X + 1), each on its own pixel and region.
+// A case needs dates of X on both sides of d + 9, so q must not be 0.
+// Beside each case is the number of hits that the rules give it.
+task automatic mask_round(int unsigned latency, ref int unsigned counts[$], output longint first,
+                          output longint last);
+  region_config_t layout[];
+  int unsigned pixels[$];
+  bit [15:0] old_mask = '0;
+  bit [15:0] new_mask = '0;
+  int unsigned slot = $urandom_range(REGION_COLS * REGION_ROWS - 1);
+  int unsigned case_start = timing_cases.size();
+  longint unsigned decode;
+  longint unsigned boundary;
+  longint unsigned start;
+  longint next;
+  longint x;
+  int unsigned q;
+  int gpulse = -1;
+  timing_case_t tc;
+
+  // pixels of the cases, in random order
+  for (int p = 0; p < 16; p++) pixels.push_back(p);
+  for (int k = 15; k > 0; k--) begin
+    int j = $urandom_range(k);
+    int unsigned swap = pixels[k];
+    pixels[k] = pixels[j];
+    pixels[j] = swap;
+  end
+  for (int k = 0; k < int'(MASK_CASES); k++) begin
+    old_mask[pixels[k]] = k < int'(MASK_CASES / 2);
+    new_mask[pixels[k]] = k >= int'(MASK_CASES / 2);
+  end
+
+  mask_layout(layout, old_mask);
+  chain_write(0, 1'b1, layout);
+  pixcfg_load();
+  mask_layout(layout, new_mask);
+  chain_write(0, 1'b1, layout);
+
+  // the load in the next frame
+  next = u_cmd.next_frame_crossing();
+  decode = cycle_of(next + 3, u_cmd.nibble_phase) + 1;
+  boundary = decode + LOAD_DATE_DELAY;
+  x = crossing_of_cycle(boundary);
+  q = phase_of_cycle(boundary);
+  if (q == 0) fail("the load applies from phase 0, so no crossing holds dates on both sides of it");
+  start = boundary - q;
+  timing_crossing = x;
+  u_cmd.send_gpulse(5'b00100);
+  for (int cx = 0; cx < REGION_COLS; cx++)
+    for (int cy = 0; cy < REGION_ROWS; cy++)
+      for (int p = 0; p < 16; p++) u_fe.set_mask_from(cx, cy, p, new_mask[p], boundary);
+  pixcfg.load();
+
+  // masked before the load, a masked edge and a conversion of the same
+  // crossing after it, which is the pixel's hit with its own code and a ToT
+  // from its own date
+  tc = mask_case("masked edge in phase 0, conversion after the load clears the mask", slot++, pixels[0], 1'b1,
+                 1'b0, boundary);
+  add_pulse(tc, start, 30);
+  add_conversion(tc, boundary + 1 + $urandom_range(8 - q));
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  tc = mask_case("masked conversion in d + 9", slot++, pixels[1], 1'b1, 1'b0, boundary);
+  add_conversion(tc, decode + 9);
+  timing_cases.push_back(tc);
+  counts.push_back(0);
+
+  tc = mask_case("edge converting in d + 10 after the load clears the mask", slot++, pixels[2], 1'b1, 1'b0,
+                 boundary);
+  add_pulse(tc, decode + 9, 20);
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  tc = mask_case("masked conversion in d + 9, conversion in d + 10", slot++, pixels[3], 1'b1, 1'b0, boundary);
+  add_conversion(tc, decode + 9);
+  add_conversion(tc, decode + 10);
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  // unmasked before the load, a hit and masked conversions in its crossing
+  // and the next, which neither make a hit nor end its count
+  tc = mask_case("hit in phase 0, masked conversions in its crossing and the next", slot++, pixels[4], 1'b0, 1'b1,
+                 boundary);
+  add_pulse(tc, start, 40);
+  add_conversion(tc, boundary + 1 + $urandom_range(8 - q));
+  add_conversion(tc, start + 10 + $urandom_range(8));
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  tc = mask_case("edge converting in d + 9 before the load sets the mask", slot++, pixels[5], 1'b0, 1'b1, boundary);
+  add_pulse(tc, decode + 8, 20);
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  tc = mask_case("edge converting in d + 10 after the load sets the mask", slot++, pixels[6], 1'b0, 1'b1, boundary);
+  add_pulse(tc, decode + 9, 20);
+  timing_cases.push_back(tc);
+  counts.push_back(0);
+
+  tc = mask_case("edge converting in d + 9, masked conversion in d + 10", slot++, pixels[7], 1'b0, 1'b1, boundary);
+  add_pulse(tc, decode + 8, 30);
+  add_conversion(tc, decode + 10);
+  timing_cases.push_back(tc);
+  counts.push_back(1);
+
+  for (int k = case_start; k < timing_cases.size(); k++) drive_case(timing_cases[k]);
+  first = x - 1;
+  last = x + MASK_TRIGGERED - 2;
+  for (longint c = first; c <= last; c++) u_cmd.trigger_at(longint'(c + latency), tag_for(c + latency));
+
+  // the load must have been decoded as planned
+  while (crossing <= x) tick();
+  for (int n = epoch_first_frame; n < u_cmd.log.size(); n++) if (u_cmd.log[n].kind == FR_GPULSE) gpulse = n;
+  if (gpulse < 0 || u_cmd.log[gpulse].decode_cycle != decode)
+    fail($sformatf("load planned for decode in cycle %0d, decoded in cycle %0d", decode,
+                   (gpulse < 0) ? 0 : u_cmd.log[gpulse].decode_cycle));
+  $display("fine_mask: load decoded in cycle %0d, new masks from cycle %0d, crossing %0d phase %0d", decode,
+           boundary, x, q);
+endtask
+
+// Directed cases of a mask load inside a crossing, with the mode on. The
+// test works out each pixel's hits from the rules of Hit timing and Pixel
+// configuration and checks them in the received events and in the front-end
+// model's list, and the model check runs as well. The nibble phase sets the
+// phase of d + 9 (phase 1 at nibble phase 0, phase 8 at nibble phase 7).
+task automatic test_fine_mask();
+  int unsigned latency = (MAX_LATENCY < 100) ? MAX_LATENCY : 100;
+  int unsigned rounds = 3;
+  int unsigned nibble_phase = 0;
+  int unsigned counts[$];
+  timing_hit_t hits[$];
+  longint first;
+  longint round_first;
+  longint last;
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("latency=%d", latency));
+  void'($value$plusargs("nibble_phase=%d", nibble_phase));
+  setup = $sformatf("%s latency %0d nibble phase %0d", setup, latency, nibble_phase);
+
+  u_cmd.set_nibble_phase(nibble_phase);
+  calib_reset();
+  lock_link();
+  program_latency(latency);
+  fine_mode = 1'b1;
+  set_ctrl(1'b0, 1'b0);
+
+  timing_cases.delete();
+  for (int round = 0; round < int'(rounds); round++) begin
+    mask_round(latency, counts, round_first, last);
+    if (round == 0) first = round_first;
+    wait_crossing(last + latency + 20);
+  end
+  read_counters();
+  drain();
+
+  foreach (timing_cases[k]) begin
+    int unsigned listed = hits.size();
+    expected_hits(timing_cases[k], hits);
+    if (hits.size() - listed != counts[k])
+      fail($sformatf("%s: the rules give %0d hits, the case was written for %0d", timing_cases[k].name,
+                     hits.size() - listed, counts[k]));
+  end
+  check_front_end_hits(hits);
+  check_epoch();
+  check_timing_hits(hits, first, last);
+  check_fine_flags(1'b1);
+
+  // the counter replies of the model check are behind us
+  reply_cursor = u_rx.services.size();
+  expect_no_errors();
+  $display("fine_mask: %0d cases, %0d hits checked", timing_cases.size(), hits.size());
+  check_link_clean();
+endtask
+
 `SGR_TEST(fine_switch)
 `SGR_TEST(fine_timing)
+`SGR_TEST(fine_mask)
