@@ -666,7 +666,10 @@ pixel's next conversion. The code is the one given with the pulse, the next
 one queued for the pixel, or a random one from its own generator, so the
 tests' random stream is the same with and without codes. A directed test can
 also drive a conversion alone, or a pulse without one. The hit list dates a
-hit to the cycle before its conversion and carries its code.
+hit to the cycle before its conversion and carries its code. A masked pixel
+makes no hit and keeps its crossing free, and a directed test can change a
+pixel's mask from a given hit date, so that the list follows a load to the
+cycle.
 
 ``fine_switch`` checks the order of the flags itself, from the link log.
 Mode 0 is the reset value and mode ``m`` is the value of the ``m``-th write
