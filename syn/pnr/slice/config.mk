@@ -38,8 +38,9 @@ export MACRO_PLACEMENT_TCL = $(SGR_ROOT)/syn/pnr/slice/region_place.tcl
 export SGR_COLUMN_CHANNEL = 24
 export SGR_REGION_GAP = 10
 export SGR_BASE_HEIGHT = 40
-export DIE_AREA = 0 0 366 622
-export CORE_AREA = 2 2 364 620
+# The die fits four stacks of the 72.5 um region macro of FINE_W 4.
+export DIE_AREA = 0 0 408 706
+export CORE_AREA = 2 2 406 704
 export PLACE_DENSITY = 0.60
 
 # Hold margin
