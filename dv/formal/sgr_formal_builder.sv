@@ -1,28 +1,28 @@
 // Proof harness of the event builder. The environment issues data triggers,
 // their column counts, the queued events and the column readouts that the
-// counts promise. Record payloads are zero, because the properties here are
-// about control and the payload only passes through FIFOs. The fine codes of
-// each column head are made from the head record, so the proof can check
-// that every record reaches the encoder with its own codes.
+// counts promise. The fine codes of each column head are free, and its ToT
+// fields carry a copy of them, so every record brings its own reference
+// through the builder. The rest of the payload is zero.
 module sgr_formal_builder
   import sgr_pkg::*;
 #(
     parameter int unsigned REGION_COLS = 4,
     parameter int unsigned FINE_W      = 2
 ) (
-    input logic                                      i_clk,
-    input logic                                      i_rst_n,
-    input logic                                      i_clear,
-    input logic                                      i_trigger,
-    input logic         [REGION_COLS-1:0][      1:0] i_trigger_counts,
-    input logic                                      i_count,
-    input logic                                      i_present,
-    input logic                                      i_present_data,
-    input event_entry_t                              i_event_fields,
-    input logic         [REGION_COLS-1:0]            i_col_make,
-    input logic         [REGION_COLS-1:0]            i_col_advance,
-    input logic         [REGION_COLS-1:0][ROW_W-1:0] i_col_row,
-    input logic                                      i_item_ready
+    input logic                                                          i_clk,
+    input logic                                                          i_rst_n,
+    input logic                                                          i_clear,
+    input logic                                                          i_trigger,
+    input logic         [REGION_COLS-1:0][              1:0]             i_trigger_counts,
+    input logic                                                          i_count,
+    input logic                                                          i_present,
+    input logic                                                          i_present_data,
+    input event_entry_t                                                  i_event_fields,
+    input logic         [REGION_COLS-1:0]                                i_col_make,
+    input logic         [REGION_COLS-1:0]                                i_col_advance,
+    input logic         [REGION_COLS-1:0][        ROW_W-1:0]             i_col_row,
+    input logic         [REGION_COLS-1:0][REGION_PIXELS-1:0][FINE_W-1:0] i_col_codes,
+    input logic                                                          i_item_ready
 );
 
   // Triggers in flight are limited to the four the count table holds
@@ -67,10 +67,11 @@ module sgr_formal_builder
 
   assign count_valid = i_count && !i_clear && count_ptr_r != trigger_ptr_r;
 
+  // Reference codes of a record, from its ToT copy
   function automatic fine_t codes_of(input col_record_t record);
     fine_t codes;
     for (int p = 0; p < REGION_PIXELS; p++) begin
-      codes[p] = FINE_W'(record.row + record.col + ROW_W'(p));
+      codes[p] = record.data.tot[p][FINE_W-1:0];
     end
     return codes;
   endfunction
@@ -85,7 +86,10 @@ module sgr_formal_builder
       col_record[x].row = i_col_row[x];
       col_record[x].slot = col_slots_r[x][0];
       col_record[x].col = COL_W'(x);
-      col_fine[x] = codes_of(col_record[x]);
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        col_record[x].data.tot[p] = TOT_W'(i_col_codes[x][p]);
+      end
+      col_fine[x] = i_col_codes[x];
     end
   end
 
