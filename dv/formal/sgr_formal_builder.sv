@@ -56,6 +56,7 @@ module sgr_formal_builder
   slot_t [REGION_COLS-1:0] col_next_slot;
   logic [REGION_COLS-1:0] col_ready;
   fine_t [REGION_COLS-1:0] col_fine;
+  fine_t [REGION_COLS-1:0] col_position;
   logic item_valid;
   enc_item_t item;
   fine_t item_fine;
@@ -67,11 +68,23 @@ module sgr_formal_builder
 
   assign count_valid = i_count && !i_clear && count_ptr_r != trigger_ptr_r;
 
+  // The ToT copy is XORed with row + column + pixel, so that a record whose
+  // row or column changes on the way fails the code checks too
+  function automatic fine_t position_codes(input col_record_t record);
+    fine_t codes;
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      codes[p] = FINE_W'(record.row + record.col + ROW_W'(p));
+    end
+    return codes;
+  endfunction
+
   // Reference codes of a record, from its ToT copy
   function automatic fine_t codes_of(input col_record_t record);
     fine_t codes;
+    fine_t position;
+    position = position_codes(record);
     for (int p = 0; p < REGION_PIXELS; p++) begin
-      codes[p] = record.data.tot[p][FINE_W-1:0];
+      codes[p] = record.data.tot[p][FINE_W-1:0] ^ position[p];
     end
     return codes;
   endfunction
@@ -86,8 +99,9 @@ module sgr_formal_builder
       col_record[x].row = i_col_row[x];
       col_record[x].slot = col_slots_r[x][0];
       col_record[x].col = COL_W'(x);
+      col_position[x] = position_codes(col_record[x]);
       for (int p = 0; p < REGION_PIXELS; p++) begin
-        col_record[x].data.tot[p] = TOT_W'(i_col_codes[x][p]);
+        col_record[x].data.tot[p] = TOT_W'(i_col_codes[x][p] ^ col_position[x][p]);
       end
       col_fine[x] = i_col_codes[x];
     end
