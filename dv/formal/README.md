@@ -262,12 +262,23 @@ except the decoder's cover task.
   order, at most four in flight. Each column reads its slots in order, puts
   exactly the counted records (0 to 3) into a two-entry FIFO and passes a slot
   when its records are all in. A clear lasts at least 24 cycles and restarts
-  the slots. Record payloads are zero. The fine code of each pixel of a
-  column's head record is its row plus its column plus the pixel index,
-  modulo 4 (FINE_W=2), so a record that arrives with the codes of a record
-  at another position fails `a_item_fine`. Two positions whose row and column
-  sum to the same value modulo 4 give equal codes, and a mix-up between them
-  is not seen.
+  the slots. The fine codes of each column head are free in every cycle
+  (`i_col_codes`, FINE_W=2), and the record carries a copy of them in its ToT
+  fields, so every record brings its own reference through the builder. The
+  rest of the payload is zero. `a_group_fine`, `a_item_fifo_fine` and
+  `a_item_fine` compare the codes of each record with its copy, so the solver
+  can give any two pixels of a record, and any two records in flight,
+  different codes. Before this the codes were row plus column plus pixel
+  index, modulo 4. Pixels 0 and 4 then always had equal codes, as did two
+  records whose row and column summed to the same value modulo 4, and a merge
+  that swaps the codes of pixels 0 and 4 passed the proof. We chose free codes
+  because no fixed function of two bits per pixel can tell 16 pixels apart,
+  and because they cost no run time, whereas a wider FINE_W widens every
+  FIFO entry in the proof. The copy is XORed with the old row plus column
+  plus pixel pattern, so a record whose row or column changes on the way
+  (by other than a multiple of four) still fails, as it did with the old
+  codes. A fault that moves a record's ToT fields and codes together is not
+  seen, since the reference travels in the record.
 
 A data event of the trigger control needs a selected crossing younger than V,
 which comes 33 crossings after the start, beyond the bounded depth, so
@@ -298,11 +309,14 @@ winning request set fails the induction on `a_arbiter_busy` and
 `a_granted_rows` instead of `a_arbiter_candidate`. Its row names
 `a_granted_rows`, which that fault breaks directly.
 
-Six faults cover the fine codes. The merge takes the first column's codes
-for a whole group, the item FIFO drops the codes, the region record takes its
-codes from the entry instead of the output register, the buffer writes a new
-entry's codes at the read index or reads the record at the write index, and
-the column decode gives every pixel the code of pixel 0.
+Eight faults cover the fine codes. The merge takes the first column's codes
+for a whole group or swaps the codes of pixels 0 and 4 at its output, the
+item FIFO drops the codes, the merged record reaches the item FIFO with its
+row plus one, the region record takes its codes from the entry instead of
+the output register, the buffer writes a new entry's codes at the read index
+or reads the record at the write index, and the column decode gives every
+pixel the code of pixel 0. The swap of pixels 0 and 4 passed the builder
+proof with the codes it used before (row plus column plus pixel, modulo 4).
 
 btormc does not say which cover it missed. When `decoder.cover` fails, sby
 lists all four covers as unreached and writes a trace for each one that was
@@ -346,3 +360,11 @@ the mutant run sharing the machine), where the proof without the code
 invariants had taken 63 s, and `run_formal.py --faults column` caught all
 three column faults, the new decode fault included. The other tasks and
 faults were not run again, so the wall time above predates that change.
+
+The builder harness then took free fine codes with a ToT copy, and only the
+builder tasks were run again. `run_formal.py builder.prove` took 69 s with
+the old codes and 69 s with the new ones, run one after the other on the
+same machine at a load of about 10. `run_formal.py --faults builder` caught
+all seven builder faults, the swap of pixels 0 and 4 and the row fault
+included, and with the old codes the swap was missed (the proof passed in
+68 s).
