@@ -239,8 +239,14 @@ except the decoder's cover task.
   bit sets the code of one pixel, so a record that leaves with the codes of
   another slot or row, or of another pixel, can fail `a_record_fine`. Two
   records whose differing bits fall on pixels that did not fire look the same
-  and are not told apart. ToT fields are zero, and the column testbench checks
-  them.
+  and are not told apart. Rows stay below 4, so pixels 2 to 6 and 12 to 15
+  take no slot or row bit and carry only the low bit of their index. A swap
+  between two of them of the same parity (pixels 2 and 4, for example) is not
+  seen. With `-G FINE_W=2` on `read_slang` four such pairs are left (pixels
+  2 and 14, 3 and 15, 4 and 12, 5 and 13), and with `-G FINE_W=4` none. Run
+  side by side with the FINE_W=1 proof on the same machine, `column.prove`
+  took 130 s at FINE_W=2 against 124 s, and 157 s at FINE_W=4 against 119 s.
+  ToT fields are zero, and the column testbench checks them.
 - Trigger control: crossings of nine cycles from a free starting count, so the
   32-bit wrap falls inside the depth, shortened by strobe errors as the
   specification allows. Frames at most one per frame period, three or four
