@@ -110,14 +110,18 @@ package sgr_scoreboard_pkg;
     endfunction
 
     // The header flag must be bit 5 in some take cycle that the fill cycles
-    // allow and that follows the previous event's take and data words. The
-    // earliest such cycle is kept, which leaves the most room to later events.
+    // allow and that follows the previous event's take and data words.
+    // Keeping the earliest such cycle is exact, because the only link between
+    // events is a lower bound on the next take that grows with this one.
     function void check_fine_flag(int k, exp_event_t exp, tb_event_t got, string what);
       longint unsigned lo = 0;
-      longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF;
+      longint unsigned hi = 0;
       longint unsigned take;
+      bit bounded = 1;
       bit found = 0;
       bit other = 0;
+      fine_event = got.fine;
+      if (got.fine) fine_events++;
       if (k == 0) begin
         fine_take = 0;
         fine_words = 0;
@@ -127,34 +131,51 @@ package sgr_scoreboard_pkg;
       if (got.tenth_known && frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG > lo)
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
       if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY > lo) lo = exp.decode_cycle + QUEUE_DECISION_DELAY;
-      if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
+
+      // upper bounds, both of which an RTL build always has
+      if (got.fill_known) begin
+        hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
+      end else begin
+        fail(got.header_cycle, $sformatf("%s header frame not placed, so its fine flag cannot be checked", what));
+        bounded = 0;
+      end
+`ifndef SGR_NETLIST
+      if (!got.framer_known) begin
+        fail(got.header_cycle, $sformatf("%s header never seen entering the framer", what));
+        bounded = 0;
+      end
+`endif
       if (got.framer_known && got.framer_cycle - FINE_ENTRY_LEAD < hi) hi = got.framer_cycle - FINE_ENTRY_LEAD;
+      if (bounded && lo > hi) begin
+        fail(got.header_cycle, $sformatf("%s header must be taken from cycle %0d on and by cycle %0d, which no cycle fits",
+                                         what, lo, hi));
+        bounded = 0;
+      end
 
       // candidates: lo itself and every cycle in which a write reaches the encoder
       take = lo;
-      if (take <= hi) begin
+      if (bounded) begin
         if (fine_in_force(exp, take) == got.fine) found = 1;
         else other = 1;
-      end
-      foreach (exp.fine_write_cycle[n]) begin
-        longint unsigned at = exp.fine_write_cycle[n] + FINE_WRITE_DELAY;
-        if (at <= lo || at > hi) continue;
-        if (fine_in_force(exp, at) != got.fine) other = 1;
-        else if (!found) begin
-          take = at;
-          found = 1;
+        foreach (exp.fine_write_cycle[n]) begin
+          longint unsigned at = exp.fine_write_cycle[n] + FINE_WRITE_DELAY;
+          if (n > 0 && exp.fine_write_cycle[n] <= exp.fine_write_cycle[n-1])
+            fail(got.header_cycle, $sformatf("model: CTRL writes out of order, cycle %0d after %0d",
+                                             exp.fine_write_cycle[n], exp.fine_write_cycle[n-1]));
+          if (at <= lo || at > hi) continue;
+          if (fine_in_force(exp, at) != got.fine) other = 1;
+          else if (!found) begin
+            take = at;
+            found = 1;
+          end
         end
-      end
-      if (!found) begin
-        fail(got.header_cycle, $sformatf("%s fine flag %0d, but CTRL bit 5 is %0d in every take cycle from %0d to %0d",
-                                         what, got.fine, !got.fine, lo, hi));
-        take = lo;
+        if (!found)
+          fail(got.header_cycle, $sformatf("%s fine flag %0d, but CTRL bit 5 is %0d in every take cycle from %0d to %0d",
+                                           what, got.fine, !got.fine, lo, hi));
       end
       if (found && other) fine_either++;
       fine_take = take;
       fine_words = got.data_words;
-      fine_event = got.fine;
-      if (got.fine) fine_events++;
     endfunction
 
     // Takes a received pixel as a window edge of that pixel whose crossings
