@@ -871,9 +871,12 @@ The cover points are in ``dv/tb/sgr_cover.sv``. The module ``sgr_cover`` is
 placed in ``tb_top`` and watches the ports of ``sgr_top``, the framer input
 and the TMR copies (see Observation points in the interface specification).
 It follows the command link with the specification's lock rules, so a frame
-counts only where a locked decoder would act on it. ``sgr_cover_buffer`` is
-bound into every ``sgr_region_buffer`` and counts matched entries from its
-ports, and is bound only in instrumented builds (``SGR_COVERAGE``). Cover
+counts only where a locked decoder would act on it. The fine-time points that
+need a hit take the conversions that made one from the hit list of the
+front-end model, so a conversion of a masked pixel or a second conversion in
+a crossing does not count. ``sgr_cover_buffer`` is bound into every
+``sgr_region_buffer`` and counts matched entries from its ports, and is bound
+only in instrumented builds (``SGR_COVERAGE``). Cover
 properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
@@ -948,10 +951,10 @@ Verilator, so the crosses are covergroup bins instead.
    * - Fine flag changing at a header while another event is queued
      - ``c_fine_switch_queued``
      - fine_switch
-   * - Conversion dated to phase 8
+   * - Conversion that makes a hit dated to phase 8
      - ``c_fine_hit_phase_8``
      - fine_timing, exact_hits
-   * - Conversion with the pixel's discriminator low in the hit's cycle and its own
+   * - Conversion that makes a hit with the pixel's discriminator low in the hit's cycle and its own
      - ``c_fine_conversion_without_disc``
      - fine_timing
    * - Conversion in the first cycle after reset

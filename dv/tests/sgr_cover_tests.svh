@@ -25,6 +25,27 @@ logic [PIXELS-1:0] cover_disc_r;
 
 always_ff @(posedge clk) cover_disc_r <= disc;
 
+// Conversions of this cycle that made a hit, from the front-end model's hit
+// list. The model adds them just after the edge that starts the cycle, so we
+// look a little later in the same cycle.
+logic cover_tdc_hit = 1'b0;
+logic cover_tdc_hit_without_disc = 1'b0;
+int unsigned cover_hits_seen = 0;
+
+always @(posedge clk) begin
+  int unsigned index;
+  #2;
+  cover_tdc_hit = 1'b0;
+  cover_tdc_hit_without_disc = 1'b0;
+  if (u_fe.hits.size() < cover_hits_seen) cover_hits_seen = 0;
+  for (int n = int'(cover_hits_seen); n < u_fe.hits.size(); n++) begin
+    index = 16 * (u_fe.hits[n].col * REGION_ROWS + u_fe.hits[n].row) + u_fe.hits[n].pixel;
+    cover_tdc_hit = 1'b1;
+    if (!disc[index] && !cover_disc_r[index]) cover_tdc_hit_without_disc = 1'b1;
+  end
+  cover_hits_seen = u_fe.hits.size();
+end
+
 sgr_cover #(
   .N_LANES    (N_LANES),
   .MAX_LATENCY(MAX_LATENCY),
@@ -36,8 +57,9 @@ sgr_cover #(
   .i_cmd_data        (cmd_data),
   .i_cmd_valid       (cmd_valid),
   .i_disc_any        (|disc),
-  .i_tdc_any         (|u_fe.o_tdc_hit),
-  .i_tdc_without_disc(|(u_fe.o_tdc_hit & ~disc & ~cover_disc_r)),
+  .i_tdc_any             (|u_fe.o_tdc_hit),
+  .i_tdc_hit             (cover_tdc_hit),
+  .i_tdc_hit_without_disc(cover_tdc_hit_without_disc),
   .i_word_valid      (u_dut.u_framer.i_word_valid),
   .i_word_ready      (u_dut.u_framer.o_word_ready),
   .i_word_control    (u_dut.u_framer.i_word.control),
