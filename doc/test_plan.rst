@@ -19,7 +19,8 @@ sgr_pll_model      Core clock, crossing strobe, cycle, crossing and phase number
 sgr_cmd_bfm        Command link: frames of every kind, triggers at exact crossings,
                    sync frames when idle, a log of every frame and its decode cycle
 sgr_fe_bfm         Discriminator pulses on chosen pixels, crossings, phases and
-                   lengths, answers to ``o_inject``, and the hit list
+                   lengths, TDC conversions and codes, answers to ``o_inject``,
+                   and the hit list
 sgr_lane_rx        Block lock, descrambling, deskew, event and service decoding, and the
                    lane, frame slot and port cycle of every service and idle frame
 sgr_ref_model      Expected events, replies and counters from hits and frames
@@ -31,8 +32,9 @@ specification's rules. A hit is a conversion pulse, which the model drives one
 cycle after each leading edge. It takes the crossing and phase of the cycle
 before the pulse, and its ToT counts the phase-0 cycles while the pixel is
 high, saturating at 15. Overlapping pulses on one pixel are one pulse, a
-second leading edge in the crossing of the first makes no hit, masked pixels
-make no hits and nothing counts before crossing 1. It keeps only the pixels
+second conversion in the crossing of the pixel's previous hit makes no hit, a
+later hit ends the ToT count of the earlier one, masked pixels make no hits
+and nothing counts before crossing 1. It keeps only the pixels
 that are high and the edges still to come, so a 48 x 40 region matrix at full
 hit rate costs little beside the design.
 

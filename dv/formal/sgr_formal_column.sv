@@ -5,7 +5,7 @@ module sgr_formal_column
     parameter int unsigned REGION_ROWS  = 4,
     parameter int unsigned BUFFER_DEPTH = 4,
     parameter int unsigned MAX_LATENCY  = 63,
-    parameter int unsigned FINE_W       = 1
+    parameter int unsigned FINE_W       = 4
 ) (
     input logic                                                i_clk,
     input logic                                                i_rst_n,

@@ -44,7 +44,7 @@ proofs therefore need `bitwuzla` and `btormc` on the path.
 | decoder.cover | `sgr_cmd_decoder` | cover | 180 | btormc |
 | region_buffer.prove | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63, FINE_W=4 | k-induction | 4 | smtbmc bitwuzla |
 | region_buffer.cover | as above | cover | 16 | smtbmc yices |
-| column.prove | `sgr_column`, REGION_ROWS=4, FINE_W=1, stand-in regions | k-induction | 16 | smtbmc bitwuzla |
+| column.prove | `sgr_column`, REGION_ROWS=4, FINE_W=4, stand-in regions | k-induction | 16 | smtbmc bitwuzla |
 | column.cover | as above | cover | 40 | smtbmc yices |
 | ttc.prove | `sgr_ttc`, MAX_LATENCY=63, every assertion but the trigger order ones and `a_drop_backlog` | k-induction | 4 | smtbmc bitwuzla |
 | ttc.order | as above, trigger order, group room and their invariants | k-induction | 4 | smtbmc bitwuzla |
@@ -68,7 +68,6 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Region buffer | No entry lives past its expiry unless matched | region_buffer.prove | `a_expired_freed`, `a_entry_window` (harness) | k-induction | 4 |
 | Region buffer | At most one record per crossing | region_buffer.prove | `a_stamps_distinct`, `a_one_match_per_trigger`, `a_one_matched_entry_per_slot` | k-induction | 4 |
 | Region buffer | A stored record keeps its phases and fine codes, and its grant puts them on the record outputs two cycles later | region_buffer.prove | `a_watched_entry_kept`, `a_watched_entry_read`, `a_watched_record` (harness) | k-induction | 4 |
-| Region buffer | A pixel that did not fire holds fine code 0 in its entry and in the record read out | region_buffer.prove | `a_entry_codes_zero`, `a_read_codes_zero` | k-induction | 4 |
 | Trigger control | A slot is owned by at most one event | ttc.prove | `a_slots_in_use`, `a_owners_on_ring` (proof only) | k-induction | 4 |
 | Trigger control | A slot is never given out again before its release | ttc.prove | `a_slot_free_at_alloc`, `a_release_owned`, `a_no_alloc_in_clear` | k-induction | 4 |
 | Trigger control | Events leave the queue in trigger order | ttc.prove, ttc.order | `a_events_in_queue_order`, `a_triggers_in_order` | k-induction | 4 |
@@ -233,19 +232,17 @@ except the decoder's cover task.
   0, and pixel `p` above it has phase code `(p + slot + 3 row) mod 16`, so it
   fired when that is below 9. The fine code of every pixel is the low
   `FINE_W` bits of `({slot, row} >> p) ^ p`, fired or not. For example, the
-  record of slot 5 from row 2 has pixels 0 and 5 to 13 fired, and at FINE_W=1
-  their codes are 0, 1, 0, 0, 0, 0, 0, 1, 0 and 1, while pixels 3 and 15 carry
-  code 1 into the column, which must read them as zero. Each row bit and slot
-  bit sets the code of one pixel, so a record that leaves with the codes of
-  another slot or row, or of another pixel, can fail `a_record_fine`. Two
+  record of slot 5 from row 2 has pixels 0 and 5 to 13 fired, and pixels 3
+  and 15 carry nonzero codes into the column, which must read them as zero.
+  Each row bit and slot bit sets the code of one pixel, so a record that
+  leaves with the codes of another slot or row can fail `a_record_fine`. Two
   records whose differing bits fall on pixels that did not fire look the same
-  and are not told apart. Rows stay below 4, so pixels 2 to 6 and 12 to 15
-  take no slot or row bit and carry only the low bit of their index. A swap
-  between two of them of the same parity (pixels 2 and 4, for example) is not
-  seen. With `-G FINE_W=2` on `read_slang` four such pairs are left (pixels
-  2 and 14, 3 and 15, 4 and 12, 5 and 13), and with `-G FINE_W=4` none. Run
-  side by side with the FINE_W=1 proof on the same machine, `column.prove`
-  took 130 s at FINE_W=2 against 124 s, and 157 s at FINE_W=4 against 119 s.
+  and are not told apart. The proof runs at FINE_W=4 because the low bits of
+  the pixel index then give every pixel of a record its own code, so a swap
+  between two pixels is seen. At FINE_W=1, pixels 2 to 6 and 12 to 15 carried
+  only the parity of their index (rows stay below 4), and a swap between two
+  of the same parity went unseen. Run side by side on the same machine,
+  `column.prove` took 157 s at FINE_W=4 against 119 s at FINE_W=1.
   ToT fields are zero, and the column testbench checks them.
 - Trigger control: crossings of nine cycles from a free starting count, so the
   32-bit wrap falls inside the depth, shortened by strobe errors as the
