@@ -11,8 +11,8 @@ RATE := REGION_COLS=48,REGION_ROWS=40,BUFFER_DEPTH=12,N_LANES=1,MAX_LATENCY=511
 SMALL := \
   REGION_COLS=4,REGION_ROWS=4,BUFFER_DEPTH=12,N_LANES=1,MAX_LATENCY=511 \
   REGION_COLS=4,REGION_ROWS=8,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511 \
-  REGION_COLS=8,REGION_ROWS=4,BUFFER_DEPTH=4,N_LANES=2,MAX_LATENCY=63 \
-  REGION_COLS=96,REGION_ROWS=4,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511 \
+  REGION_COLS=8,REGION_ROWS=4,BUFFER_DEPTH=4,N_LANES=2,MAX_LATENCY=63,FINE_W=1 \
+  REGION_COLS=96,REGION_ROWS=4,BUFFER_DEPTH=12,N_LANES=4,MAX_LATENCY=511,FINE_W=6 \
   REGION_COLS=4,REGION_ROWS=80,BUFFER_DEPTH=16,N_LANES=3,MAX_LATENCY=511
 CONFIGS := $(SMALL) $(RATE) $(FULL)
 
@@ -115,12 +115,16 @@ formal:
 	python3 scripts/run_formal.py --jobs $(JOBS)
 
 # Runs outside CI. BLOCKS=sgr_region,sgr_column limits the run to those blocks.
+# The blocks of syn/blocks whose parameters name FINE_W run a second time at
+# the widest fine code, into build/synth/fine_w6.
 BLOCKS ?=
 SYNTH_JOBS ?= 2
 SYNTH_FLAGS ?=
 
 synth:
 	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS)
+	python3 syn/synth.py --jobs $(SYNTH_JOBS) --blocks "$(BLOCKS)" $(SYNTH_FLAGS) \
+	  --fine-w 6 --out build/synth/fine_w6
 
 # Runs outside CI: the 4 x 4, one-lane netlist from X in Icarus and the
 # exact-hit test on it in Verilator

@@ -40,15 +40,20 @@ The halves talk through three narrow paths:
                      |             |                      :
                      +- replies -> framer -> o_lane_data  :
 
-A hit is recorded in its region when its crossing ends and waits there. When a
-trigger frame is decoded, the TTC turns each trigger into a broadcast item
-that reaches all regions eight cycles later, and the regions holding a record
-of the selected crossing tag it with the trigger's slot and report a match
-bit. The match bits are counted on their way back, so the event builder knows
-the record count before any record is read and sends the header first. The
-column readouts then read the tagged records in slot order into their FIFOs,
-the builder merges them, the hit encoder packs them into 64-bit words and the
-framer sends them.
+A hit is a conversion pulse of the pixel's fine TDC (``i_tdc_hit``). It takes
+the crossing stamp and phase of the cycle before the pulse and the TDC's code
+(``i_tdc_code``), and its ToT is counted on the discriminator. A hit is
+recorded in its region when its crossing ends and waits there. When a trigger
+frame is decoded, the TTC turns each trigger into a broadcast item that
+reaches all regions eight cycles later, and the regions holding a record of
+the selected crossing tag it with the trigger's slot and report a match bit.
+The match bits are counted on their way back, so the event builder knows the
+record count before any record is read and sends the header first. The column
+readouts then read the tagged records in slot order into their FIFOs, the
+builder merges them, the hit encoder packs them into 64-bit words and the
+framer sends them. The fine codes travel with every record, and the encoder
+adds them to the record code of an event if CTRL bit 5 was set when it took
+the event's header.
 
 What is seen at the ports and in the registers is specified in the
 *Suttungr-ROC interface specification*. This document describes how the
@@ -75,30 +80,51 @@ Pixel region front end
 
 A region (``sgr_region``) holds 16 pixels. The discriminators pass a
 two-flop synchronizer (``sgr_sync``) into the front end
-(``sgr_region_front``). The front end keeps a local phase counter, which the
-crossing marker restarts at 0 and which stops at 8 if no marker comes.
+(``sgr_region_front``). The TDC conversion pulses and codes are synchronous
+and pass one pin register (``tdc_hit_r`` and ``tdc_code_r``), so a conversion
+in port cycle ``c`` reaches the front end together with the synchronized
+sample of cycle ``c - 1``, the cycle the hit is dated to. The code register
+has no enable. The front end takes a code only in the cycle of its
+conversion, so holding it would only add a multiplexer per bit. The
+front end keeps a local phase counter, which the crossing marker restarts at
+0 and which stops at 8 if no marker comes.
 
-A leading edge is a synchronized sample that is high after a low one, on a
-pixel that is not masked. The front end records the phase of the edge and
-starts the pixel's ToT at 1 if the edge falls on phase 0 and at 0 otherwise.
-Each later phase-0 cycle with the pixel still high adds one. When the count
-reaches 15 the pixel stops counting and stays quiet until it has been low. A
-second edge of a pixel in the crossing of its first edge is dropped, so the
-record keeps the first pulse's phase and ToT.
+A hit is a conversion on a pixel that is not masked and has no hit yet in the
+current crossing. It loads three per-pixel registers: the phase, the ToT and
+the fine code. The ToT starts at 1 if the hit falls on phase 0 with the
+sample high and at 0 otherwise, and the pixel is tracked only if its sample
+is high. Each later phase-0 cycle with the pixel still high adds one. When
+the count reaches 15 the pixel stops counting. A new hit of a tracked pixel
+ends the old count without the step of its own cycle and starts the new one,
+because the phase-0 cycle of the new hit belongs to the new hit. A second
+conversion of a pixel in the crossing of its first hit is dropped, so the
+record keeps the first hit's phase, ToT and code, and the running count goes
+on.
 
-At each crossing marker the edges collected during the crossing that ends are
+Because the conversion is lined up with the synchronized sample, the hit is
+dated inside the front end in the same cycle as the sample. A hit at phase 8,
+whose conversion comes at phase 0 of the next crossing, is therefore seen one
+cycle before the marker that closes its crossing. It goes into that
+crossing's record, and its pulse keeps a ToT pointer into the new entry like
+any other pulse that is still high at the marker.
+
+At each crossing marker the hits collected during the crossing that ends are
 handed to the buffer as one record (``o_close``), with the stamp of that
 crossing. Marker stamps are consecutive, so that stamp is the marker's own
-stamp minus one and the region keeps no stamp register. The ToT counts go along as they stand, without the step of the
-marker cycle. Pixels whose pulse is still high at the marker are flagged
-(``o_continue``), and the buffer lets them write their final ToT later. A
-pulse ends (``o_done``) in the first cycle its pixel is low, or when it
-saturates.
+stamp minus one and the region keeps no stamp register. The phases, fine
+codes and ToT counts go along as they stand, the counts without the step of
+the marker cycle. Pixels whose pulse is still high at the marker, and that
+have no new hit in that cycle, are flagged (``o_continue``), and the buffer
+lets them write their final ToT later. A pulse ends (``o_done``) in the first
+cycle its pixel is low, when it saturates, or when a new hit of the pixel
+comes. The per-pixel code register holds the code from the hit until the
+record closes, up to nine cycles, and a hit on the marker itself loads it
+only after the closing record has taken the old value.
 
-Before the first marker after reset no edge counts, and the sample taken at
-that marker becomes the edge history. The TTC sends the first marker for
-crossing 1, so crossing 0 is never recorded and a pixel that is high when
-crossing 1 starts fires only after it has been low.
+Before the first marker after reset no hit counts. The TTC sends the first
+marker for crossing 1, so crossing 0 is never recorded. Hits count from the
+marker's own cycle on, so the first recorded hit is dated to phase 0 of
+crossing 1 (conversion in its second cycle).
 
 The region also holds its pixel configuration. The 34-bit chain segment
 ``{group, inject_enable, mask}`` shifts on ``cfg_shift`` with ``i_cfg_din``
@@ -106,17 +132,25 @@ at the bottom, and its top bit is ``o_cfg_dout``. A load copies the chain
 into the active configuration, and a capture copies the active configuration
 back into the chain. In one cycle a capture wins over a shift, and a load
 takes the chain as it was before that cycle's shift. The active
-configuration changes in the cycle after the load, so an edge or an
-injection strobe in the load cycle still uses the old values. The
-injection strobe is registered once and drives ``o_inject`` on the pixels
-whose enable is set, whatever their mask. Each record formed, including one
-that is lost to a full buffer, pulses the hit-OR line of the region's group.
+configuration changes in the cycle after the load, so a hit or an injection
+strobe seen in the load cycle still uses the old values. The injection strobe
+is registered once and drives ``o_inject`` on the pixels whose enable is set,
+whatever their mask. Each record formed, including one that is lost to a full
+buffer, pulses the hit-OR line of the region's group.
 
 Region contract, in cycles as the region sees them:
 
 * ``i_disc`` passes the two-flop synchronizer inside the region, so the
   synchronized sample in region cycle ``m`` is port cycle ``m - 2``. The
   crossing marker seen in cycle ``m`` makes port cycle ``m - 2`` phase 0.
+* ``i_tdc_hit`` and ``i_tdc_code`` pass one register, so the conversion seen
+  in region cycle ``m`` is port cycle ``m - 1`` and makes a hit of port cycle
+  ``m - 2``, with the code of port cycle ``m - 1``.
+* Reset clears the synchronizer and the conversion register, so the sample
+  of a reset cycle reads low and a conversion in a reset cycle is lost. A
+  conversion in the first cycle after reset is a hit if the first marker
+  comes in that cycle or the next. Its ToT is 0, because its hit is dated to
+  the last reset cycle.
 * ``i_ctrl.inject`` in cycle ``m`` gives ``o_inject`` in cycle ``m + 1`` on
   enabled pixels.
 * ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses one cycle after
@@ -129,14 +163,40 @@ Region buffer and matcher
 -------------------------
 
 The buffer (``sgr_region_buffer``) has ``BUFFER_DEPTH`` entries, a free set
-and a matched set. An entry holds a key, and a phase code and a ToT for each
-of the 16 pixels. The key is the entry's stamp while it is unmatched and the
+and a matched set. An entry holds a key, and a phase code, a ToT and a fine
+code for each of the 16 pixels. The key is the entry's stamp while it is unmatched and the
 trigger's slot once it is matched, because a matched entry never compares
 its stamp again. It is ``clog2(MAX_LATENCY + 1) + 1`` bits wide, the stamp
 bits that tell apart the crossings an entry can live through plus the epoch
 bit above them (10 at 511, 7 at 63). A pixel that did not fire gets phase
 code 15. Any code of 9 or more means no hit, so the entry needs no hitmap,
-and the ToT of such a pixel is left as it comes.
+and the ToT and fine code of such a pixel are left as they come. The column
+zeroes both when it decodes the record, so the region spends no gate on
+them.
+
+Fine time adds ``16 FINE_W (BUFFER_DEPTH + 3)`` flops to a region. The pin
+register of the TDC hits replaces the edge history register of the front
+end, which the conversions made unnecessary, so it adds nothing.
+
+==================== ========================== ========== ==========
+Register             Bits                       FINE_W 4   FINE_W 6
+==================== ========================== ========== ==========
+``tdc_code_r``       ``16 FINE_W``              64         96
+``fine_r`` (front)   ``16 FINE_W``              64         96
+``fine_mem``         ``16 FINE_W BUFFER_DEPTH`` 768        1,152
+``record_fine_r``    ``16 FINE_W``              64         96
+Added                                           960        1,440
+Region total                                    3,158      3,638
+==================== ========================== ========== ==========
+
+The totals are Yosys flop counts of ``sgr_region`` at BUFFER_DEPTH 12 and
+MAX_LATENCY 511, against 2,198 without fine time, so a region grows by 44%
+at FINE_W 4 and 65% at FINE_W 6 (7.4 M and 11.1 M flops over the 7,680
+regions). The code pin register cannot be dropped. A code taken straight
+from the pins into the per-pixel register would be overwritten by the next
+crossing's conversion one cycle before the closing marker stores it, and
+whether a conversion opens a new crossing is known only one cycle after it
+arrives.
 
 A closing crossing takes the lowest free entry. The allocation looks at the
 free set as it stands at the start of the marker cycle, so an entry freed by
@@ -168,8 +228,8 @@ A trigger and an expiry cannot arrive in the same cycle, because the bus
 carries one item per cycle.
 
 Clear (``i_ctrl.clear``) frees all entries, drops the ToT pointers so that
-pulses ending later write nothing, and drops the edges collected for the
-current crossing. Edges after clear falls form a record at the end of that
+pulses ending later write nothing, and drops the hits collected for the
+current crossing. Hits after clear falls form a record at the end of that
 crossing, with its stamp. Broadcast items are ignored while clear is high. A
 grant in a clear cycle still returns its record two cycles later, and the
 column drops it.
@@ -185,9 +245,11 @@ Region contract for the buffer ports:
   clear cycle or a grant.
 * ``i_grant`` in cycle ``m`` (only while ``o_req`` is high, with the
   ``i_read_slot`` that raised it) gives ``o_record_valid``,
-  ``o_record_phase`` and ``o_record_tot`` in cycle ``m + 2`` and frees the
-  entry. The record lines are valid in that cycle only. ``o_record_phase``
-  carries the phase codes and ``o_record_tot`` the raw ToT fields.
+  ``o_record_phase``, ``o_record_tot`` and ``o_record_fine`` in cycle
+  ``m + 2`` and frees the entry. The record lines are valid in that cycle
+  only. ``o_record_phase`` carries the phase codes, ``o_record_tot`` the raw
+  ToT fields and ``o_record_fine`` the fine codes. The ToT and fine code of a
+  pixel whose phase code is 9 or more are arbitrary.
 * ``i_ctrl.clear`` frees every entry and forgets every pending pulse.
 
 The final ToT of a hit is written at most 16 crossings after the hit, and the
@@ -209,6 +271,15 @@ line that pads it to the same total. Everything on the matrix control bundle
 reaches every region exactly ``FANOUT_DELAY`` (8) cycles after it enters
 ``sgr_matrix``. Eight groups of 10 rows fit, which is why 80 rows is the
 largest column.
+
+The pixel ports are cut into slices in the order of the *Ports* section of
+the specification. Column ``x`` of the matrix gets the ``16 REGION_ROWS``
+bits of ``i_disc``, ``i_tdc_hit`` and ``o_inject`` from bit
+``16 REGION_ROWS x`` up, and the ``16 REGION_ROWS FINE_W`` bits of
+``i_tdc_code`` from bit ``16 REGION_ROWS FINE_W x`` up. The column cuts them
+again for its regions, so row ``y`` gets 16 pixel bits from ``16 y`` and
+``16 FINE_W`` code bits from ``16 FINE_W y``, with pixel ``p`` in bit ``p``
+and in code bits ``FINE_W p`` up.
 
 Reading a slot
 ~~~~~~~~~~~~~~
@@ -251,11 +322,38 @@ less than the 16 FIFO entries, so a column that is popped every cycle is
 also granted every cycle.
 
 Records travel down the column and wait in the FIFO as the regions hold
-them, a phase code and a ToT per pixel (128 bits). The column decodes them
-once, at the FIFO output: a pixel with a phase code below 9 is in the
-hitmap, and the phase and ToT of every other pixel read as zero. The
-decoding costs one small gate per field for the whole column instead of one
-per region.
+them, a phase code, a ToT and a fine code per pixel (``128 + 16 FINE_W``
+bits). The fine codes come from the region's ``o_record_fine`` in the same
+cycle as the phase and ToT, and we keep them in the column's own record
+type, so they take the segment pick, the down chain and the FIFO with the
+rest of the record and add no cycle. The column decodes the record once, at
+the FIFO output: a pixel with a phase code below 9 is in the hitmap, and the
+phase, ToT and fine code of every other pixel read as zero. The decoding
+costs one small gate per field for the whole column instead of one per
+region. ``o_record_fine`` (pixel ``p`` in bits ``FINE_W p`` up) is valid
+with ``o_valid`` and belongs to the record in ``o_record``, and the matrix
+passes it on as ``o_col_fine``.
+
+A FIFO entry holds the slot, the row and the coded record. Its size sets
+the column's storage, which must stay below 4,096 bits so that the FIFO
+remains in flip-flops:
+
+====== ========== ========= ===================== ======================
+FINE_W Entry bits FIFO bits Down chain flip-flops Fine-code flip-flops
+                            (80 rows)             per column (80 rows)
+====== ========== ========= ===================== ======================
+1      156        2,496     628                   320
+4      204        3,264     820                   1,280
+6      236        3,776     948                   1,920
+====== ========== ========= ===================== ======================
+
+The down chain has one record register per segment (``128 + 16 FINE_W``
+bits plus row, slot and valid). The fine codes take ``16 FINE_W`` bits in
+each of the 16 FIFO entries and in each segment's down register, so the 96
+columns of the full matrix hold 122,880 fine-code flip-flops at the default
+``FINE_W`` of 4 and 184,320 at 6. ``sgr_column`` stops the elaboration of a
+build whose FIFO would reach 4,096 bits, and of one with ``FINE_W`` outside
+1 to 6.
 
 For example, a slot with records in rows 3, 17 and 64 at 80 rows is
 gathered, granted in three consecutive cycles (rows 3, 17, 64), and pushed
@@ -634,6 +732,13 @@ in cycle ``w`` gives ``o_latency_wr_valid`` in ``w + 1``, the answer in
 ``w + 2`` and the new ``o_latency`` from ``w + 3``. Read replies leave one
 cycle after the read.
 
+The other TMR registers are written at the end of the ``o_reg_cmd`` cycle,
+so a CTRL write in cycle ``w`` shows on ``o_ctrl`` from ``w + 1``. The hit
+encoder reads the fine-time bit straight from the vote. With the decoder's
+output register in front, a write whose continuation 3 is decoded in cycle
+``d`` reaches the encoder in ``d + 2``, as *Fine time* in the specification
+requires.
+
 Command errors found here (unknown or read-only write, undefined read, a
 pixel configuration access, load or capture while busy, a LATENCY write while
 one is waiting) are counted one cycle after the decoder's.
@@ -716,6 +821,30 @@ the 21 records leave the builder in 22 cycles, the extra cycle being the
 wait for column 0's first record. Most of the builder's flip-flops are in
 the group FIFOs.
 
+The fine codes of each record (``i_col_fine``) travel next to it. In every
+group the pop that selects a column's record also selects its fine codes,
+and both go into the same group FIFO entry. The group arbiter takes them
+together, and the item FIFO stores them beside the item, so ``o_item_fine``
+is valid with ``o_item`` and holds the codes of an ``ENC_RECORD`` item's
+record. Header and end items carry zero codes. The codes add no logic level
+to the merge, only width:
+
+====== ================ ==================== ================ ==========
+FINE_W Group FIFO entry Group FIFOs at 96    Item FIFO entry  Item FIFO
+                        columns (12 x 2)
+====== ================ ==================== ================ ==========
+1      179              4,296                245              490
+4      227              5,448                293              586
+6      259              6,216                325              650
+====== ================ ==================== ================ ==========
+
+A group FIFO entry is a ``col_record_t`` (163 bits) and ``16 FINE_W`` bits
+of codes, and an item FIFO entry an ``enc_item_t`` (229 bits) and the same
+codes.
+
+The event builder sets the header's fine-time flag to zero, and the encoder
+sets it.
+
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
 the group FIFOs were empty, and the group FIFOs are still empty. A column keeps its records in slot order, so once it has passed the
@@ -759,23 +888,38 @@ The hit encoder (``sgr_hit_encoder``) turns each record into the code of
 *Record code* in the specification and packs the codes into 64-bit words, MSB
 first. A header waits until the record pipeline is empty, so the padded last
 word of the previous event leaves first, and then goes straight into the
-two-entry output FIFO as a control word.
+two-entry output FIFO as a control word. In the same cycle the encoder copies
+CTRL bit 5 into the header's fine-time flag and into a mode register that
+holds for the event's records. Because the pipeline is empty at that point,
+no record of the previous event can pick up the new mode.
 
 =========== ==========================================================
 Stage       Work
 =========== ==========================================================
 input       Address code against the previous record, shared-phase test
-1           Hitmap quads of the tree code, fired nibbles in groups of four
-2           Root of the tree code, fired phase and ToT nibbles packed
-3           Head (address and tree) and tail (phase and ToT) joined
-4           Whole record code, up to 175 bits, left-aligned in three words
+1           Hitmap quads of the tree code, fired nibbles and fine codes in groups of four
+2           Root of the tree code, fired phase, ToT and fine codes packed
+3           Head (address and tree) and tail (phase and ToT) joined, fine field offset summed
+4           Whole record code, left-aligned in whole words
 pack A      Chunk of at most one word and its fill position
 pack B      Shift by whole bytes
 pack C      Shift by the remaining bits, OR into the word being built
 =========== ==========================================================
 
-A record whose code fits one word is taken each cycle. A longer one holds
-the input for one cycle per extra chunk. A header resets the previous address
+The head and tail are joined with the fine field in one step. The fine
+field's offset, the head length plus the tail length, is summed as stage 3 is
+loaded, so the logic in front of stage 4 only ORs three shifted fields and no
+adder sits in front of a shifter. With the mode off the fine field is zero
+and has length 0.
+
+The longest record, sixteen pixels with mixed phases and a full address, is
+175 bits without fine codes and 175 + 16 ``FINE_W`` bits with them (239 at the
+default, 271 at ``FINE_W = 6``). The stage-4 register and the packer are sized
+for the longest fine-time record, so the code spans up to five words at
+``FINE_W = 6`` and four at the default, and the packer cuts it into as many
+chunks. A record whose code fits one word is taken each cycle. A longer one
+holds the input for one cycle per extra chunk, so a full fine-time record at
+``FINE_W = 6`` takes five cycles. A header resets the previous address
 to column 0, row 0, and ``ENC_END`` flushes a partly filled word with zeros.
 A record's bits reach the word being built seven cycles after the record is
 taken, and the output FIFO's ready stalls the whole pipeline.
@@ -882,7 +1026,7 @@ Unit (delay)           Action while clear is high
 ====================== =======================================================
 TTC                    Triggers incomplete, maps held empty, queued data
                        events leave dropped, slot ring restarts at the end
-Regions (8 cycles)     Entries freed, list emptied, pulses and edges forgotten
+Regions (8 cycles)     Entries freed, list emptied, pulses and hits forgotten
 Column bases (1 cycle) Read control reset, arbiter and FIFO flushed, records
                        from grants in flight dropped
 Event builder          Current event ended, column heads dropped, count path
@@ -920,10 +1064,10 @@ one-item-per-cycle rules of the bus and the item FIFO.
 Simulation and layout
 ---------------------
 
-The region dominates the cost of the matrix. At depth 12 three quarters of
-its flip-flops hold the per-pixel phase and ToT of the twelve entries, and
-the full matrix has 7,680 regions. The synthesis figures of every block are
-in the README.
+The region dominates the cost of the matrix. At depth 12 and ``FINE_W`` 4,
+2,304 of its 3,158 flip-flops hold the per-pixel phase code, ToT and fine
+code of the twelve entries, and the full matrix has 7,680 regions. The
+synthesis figures of every block are in the README.
 
 Both tools pay per region instance, so the builds are arranged around it.
 

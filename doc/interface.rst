@@ -23,8 +23,9 @@ sampled at the end of cycle ``e``.
 
 The cycle in which ``i_bx_strobe`` is high is phase 0 of a new crossing. The
 eight cycles after it are phases 1 to 8. Everything driven in a cycle belongs
-to the crossing and phase of that cycle: a discriminator edge, a command
-nibble and an injection pulse alike.
+to the crossing and phase of that cycle: a command nibble and an injection
+pulse alike. A hit belongs to the cycle it is dated to, which is the cycle
+before its conversion pulse (see Hit timing).
 
 The strobe is expected every ninth cycle, and the block keeps counting
 crossings when it is not. A strobe in a cycle that does not follow phase 8
@@ -40,17 +41,18 @@ A missing strobe changes nothing else. The regions, however, take their
 crossings from a marker that is sent one crossing ahead, so after an extra
 strobe in cycle ``s`` they follow markers that no longer match the crossings
 until one crossing after the next regular strobe. With that strobe in cycle
-``r`` (at most ``s + 8``), a leading edge in a port cycle from the start of
-the crossing that the extra strobe cuts short up to cycle ``r + 8`` is
-recorded once, in its own pixel, with a crossing within one of the crossing
-of its cycle as the strobes number it and with any phase and ToT. It is read
-out in the event of the trigger that selects the crossing it was recorded
-with. The ToT of any pulse that is high in cycle ``s`` may also be wrong.
-Hits from cycle ``r + 9`` on are exact again. For example, with regular
-strobes in cycles 0, 9 and 18 and an extra one in cycle 4, the extra strobe
-starts crossing 1 and the window runs from cycle 0 to cycle 17. An edge in
-cycle 6 may come out in the event of crossing 0, 1 or 2, and hits from cycle
-18 on are exact.
+``r`` (at most ``s + 8``), a hit dated to a cycle ``e`` from the start of
+the crossing that the extra strobe cuts short up to cycle ``r + 8`` (so with
+its conversion up to cycle ``r + 9``) is recorded once, in its own pixel, with
+a crossing within one of the crossing of ``e`` as the strobes number it and
+with any phase and ToT. It is read out in the event of the trigger that
+selects the crossing it was recorded with. The ToT of any hit whose
+discriminator pulse is high in cycle ``s`` may also be wrong. Hits dated from
+cycle ``r + 9`` on are exact again. For example, with regular strobes in
+cycles 0, 9 and 18 and an extra one in cycle 4, the extra strobe starts
+crossing 1 and the window runs from cycle 0 to cycle 17. A hit dated to cycle
+6 (conversion in cycle 7) may come out in the event of crossing 0, 1 or 2,
+and hits dated from cycle 18 on (conversions from cycle 19) are exact.
 
 The crossing count ``c`` is a free-running 32-bit count. The *stamp* of
 crossing ``c`` is ``c mod 1024``: the 9-bit crossing stamp ``c mod 512`` plus
@@ -69,6 +71,7 @@ REGION_ROWS     80      4 to 80     Regions per column (4 pixels high each)
 BUFFER_DEPTH    12      4 to 16     Buffer entries per region
 N_LANES         4       1 to 4      Output lanes built
 MAX_LATENCY     511     63 to 511   Largest trigger latency the block accepts
+FINE_W          4       1 to 6      Bits of each pixel's fine time code
 =============== ======= =========== ================================================
 
 Regions are addressed by column ``0 .. REGION_COLS-1`` and row
@@ -87,12 +90,16 @@ i_bx_strobe 1                          in  High for one cycle in nine, phase 0 o
 i_cmd_data  4                          in  Command nibble, one per crossing
 i_cmd_valid 1                          in  Marks the cycle of each nibble, one cycle per crossing
 i_disc      REGION_COLS*REGION_ROWS*16 in  Discriminator output per pixel
+i_tdc_hit   REGION_COLS*REGION_ROWS*16 in  Conversion pulse of each pixel's fine TDC
+i_tdc_code  REGION_COLS*REGION_ROWS*16 in  Code of each pixel's last conversion,
+            *FINE_W                        valid with its pulse
 o_inject    REGION_COLS*REGION_ROWS*16 out Injection pulse per pixel
 o_lane_data N_LANES*8                  out Parallel word of each lane serializer, every cycle
 =========== ========================== === ======================================================
 
 Pixel ``p`` of the region in column ``x`` and row ``y`` is bit
-``16 (x REGION_ROWS + y) + p`` of ``i_disc`` and ``o_inject``. Lane ``l`` is
+``i = 16 (x REGION_ROWS + y) + p`` of ``i_disc``, ``i_tdc_hit`` and ``o_inject``,
+and its code is ``i_tdc_code[FINE_W i +: FINE_W]``. Lane ``l`` is
 ``o_lane_data[8 l +: 8]``, and bit 7 of a lane byte is serialized first.
 
 The command nibble ``i_cmd_data`` is taken in each cycle in which
@@ -113,7 +120,11 @@ Port           In reset, and in the first cycle after it
 i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 2`` starts crossing 0.
 i_cmd_*        Ignored in reset and before crossing 0. The decoder starts unlocked.
 i_disc         Ignored in reset and up to the end of crossing 0, which is never recorded.
-               A pixel that is high when crossing 1 starts fires only after it has been low.
+               It only sets the ToT of hits, from the hit's own cycle on.
+i_tdc_*        Ignored in reset and up to the first cycle of crossing 1. A conversion in
+               that cycle is a hit of crossing 0 and is never recorded. The first hit
+               that can be recorded has its conversion in the second cycle of crossing 1
+               and is dated to phase 0 of crossing 1.
 o_inject       Low in reset.
 o_lane_data    All zeros in reset and until the first frame, which starts within 16
                cycles after cycle ``R + 2``.
@@ -127,25 +138,47 @@ clock domain, so there is no partial reset.
 Hit timing
 ----------
 
-A *hit* is a leading edge of a pixel's discriminator: ``i_disc[p]`` is high in
-cycle ``e`` and was low in cycle ``e - 1``. The hit carries the stamp and phase
-of cycle ``e``. Two pulses that overlap on one pixel are one longer pulse at
-the port, so they are one hit. A pixel makes at most one hit per crossing: a
-second leading edge in the crossing of the first makes no hit, and its pulse
-adds nothing to the first hit's ToT.
+A *hit* is a conversion of a pixel's fine TDC: ``i_tdc_hit[p]`` is high in
+cycle ``c``. The hit is dated to cycle ``e = c - 1``. It carries the stamp and
+phase of cycle ``e`` and the code ``i_tdc_code`` of cycle ``c``, which the
+block stores and sends as it was driven. The TDC starts at a rising edge of
+the discriminator and reports the conversion one cycle after the first high
+cycle of ``i_disc``, so for such a front end ``e`` is the cycle of the
+leading edge, as the rest of this specification calls it. Every rule that
+gives an edge's port cycle means ``e``. A discriminator pulse without a
+conversion makes no hit. A pixel makes at most one hit per crossing: a
+conversion whose ``e`` falls in the crossing of the pixel's previous hit makes
+no hit, and its code is not taken. A conversion that makes no hit changes
+nothing else, so it does not end the ToT count of the pixel's earlier hit.
 
 The time over threshold (ToT) of a hit is the number of phase-0 cycles from
-``e`` to the end of the pulse in which ``i_disc[p]`` is high, saturating at 15.
-A pulse of exactly ``9 T`` cycles therefore has ToT ``T`` whatever its starting
-phase, and a pulse shorter than nine cycles has ToT 0 or 1. A pulse that is
-still high after its 15th phase-0 cycle keeps ToT 15, and the pixel fires again
-only after it has been low.
+``e`` to the end of the discriminator pulse in which ``i_disc[p]`` is high,
+saturating at 15. The pulse is the run of high cycles of ``i_disc[p]`` that
+contains cycle ``e``, so a hit whose discriminator is low in cycle ``e`` has
+ToT 0. A pulse of exactly ``9 T`` cycles from ``e`` therefore has ToT ``T``
+whatever its starting phase, and a pulse shorter than nine cycles has ToT 0 or
+1. A later hit of the same pixel ends the count, and phase-0 cycles from its
+own ``e`` on belong to the later hit. The ToT never goes past 15, however long
+the pulse.
 
-A pixel whose mask bit is set makes no hits. Changing a mask takes effect at
-the next pixel configuration load (see Pixel configuration).
+For example, take a crossing whose phase 0 is cycle 90. A pulse of
+``i_disc[p]`` high in cycles 98 to 127 converts in cycle 99, the first cycle
+of the next crossing. The hit is dated to cycle 98, so it belongs to the
+crossing of cycle 90 with phase 8, and its ToT counts the phase-0 cycles 99,
+108, 117 and 126, which gives 4. With a second conversion in cycle 100, that
+one is a hit of the next crossing with phase 0 and ToT 4, and the first hit
+has ToT 0. A conversion in cycle 95 with ``i_disc[p]`` low in cycle 94 is a
+hit with phase 4 and ToT 0.
+
+A pixel whose mask bit is set ignores conversions and makes no hits. The mask
+does not stop the ToT count of a hit made before it was loaded. Changing a
+mask takes effect at the next pixel configuration load (see Pixel
+configuration). A conversion that the mask ignores makes no hit and is not
+the pixel's previous hit, so after a load clears the mask, a later conversion
+in the same crossing makes the pixel's hit of that crossing.
 
 All hits of one region in one crossing form one *record*: the hitmap of the
-fired pixels, the phase of each fired pixel and the ToT of each fired pixel.
+fired pixels, and the phase, ToT and fine code of each fired pixel.
 A record takes one of the region's ``BUFFER_DEPTH`` entries. If none is free
 the record is lost and counted in ``CNT_LOST_RECORDS``, and the event of any
 trigger that selects that crossing carries the overflow flag.
@@ -295,7 +328,8 @@ Address Name                Access TMR Reset           Fields
 0x00    CHIP_ID             RO     no  0x5347          identification
 0x01    LATENCY             RW     yes min(400, MAX_L) 8:0 latency ``L`` in crossings
 0x02    CTRL                RW     yes N_LANES-1       1:0 active lanes minus 1, 2 PRBS mode,
-                                                       3 injection auto-trigger, 4 self-trigger enable
+                                                       3 injection auto-trigger, 4 self-trigger enable,
+                                                       5 fine time
 0x03    SERVICE_RATIO       RW     yes 64              15:0 ``R``, one logical frame in ``R`` is a service frame
 0x04    INJ_CONF            RW     yes 0x0010          7:0 delay in crossings, 15:12 phase
 0x05    SELFTRIG            RW     yes 0x0000          15:0 self-trigger truth table
@@ -341,6 +375,8 @@ LATENCY
 CTRL
   Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only
   while the link is idle. PRBS mode replaces the framed output (see PRBS).
+  Bit 5 selects the record code of the events whose header the hit encoder
+  takes from then on, and may change at any time (see Fine time).
 
 SERVICE_RATIO
   ``R = 0`` disables the periodic service frame. Values 1 to 3 act as 4.
@@ -514,7 +550,8 @@ at a load.
   exchange their contents.
 
 For a global pulse frame decoded in cycle ``d``, the new active configuration
-applies to discriminator edges in port cycle ``d + 9`` and later, to the
+applies to hits dated to port cycle ``d + 9`` and later (conversions from
+cycle ``d + 10`` on), to the
 hit-OR line of every crossing that is followed by a crossing starting in cycle
 ``d + 9`` or later, and to ``o_inject`` in cycle ``d + 12`` and later. Before
 that the old one applies.
@@ -538,7 +575,8 @@ Bits    Field
 63:62   control type 01
 61:30   reported count of the selected crossing
 29:24   tag ``{frame_tag, position}``, 0 for internal triggers alone
-23:17   event number, low 7 bits
+23      fine time, the records carry fine codes
+22:17   event number, low 6 bits
 16      dropped
 15      overflow
 14      truncated
@@ -558,7 +596,8 @@ last data word may see the count with or without it.
 Record code
 ~~~~~~~~~~~
 
-Each record is a bit string of four fields, most significant bit first:
+Each record is a bit string of four fields, or five in an event with the
+fine-time flag set, most significant bit first:
 
 #. Address, relative to the previous record of the event (column 0, row 0
    before the first). The first form that fits is used:
@@ -581,6 +620,8 @@ Each record is a bit string of four fields, most significant bit first:
 #. Phase: ``0 pppp`` when every fired pixel has the same phase, otherwise ``1``
    followed by 4 bits for each fired pixel in increasing ``p``.
 #. ToT: 4 bits for each fired pixel in increasing ``p``.
+#. Fine time, only in an event with the fine-time flag: ``FINE_W`` bits of
+   code for each fired pixel in increasing ``p``.
 
 For example, a record in column 5, row 2 after a record in column 3, row 9,
 with pixels 5 and 6 fired (row 1, columns 1 and 2) at phase 4 and ToT 3 and
@@ -594,9 +635,53 @@ with pixels 5 and 6 fired (row 1, columns 1 and 2) at phase 4 and ToT 3 and
   0 0100             one phase, 4
   0011 1100          ToT 3 and 12
 
+In an event with the fine-time flag and ``FINE_W = 4``, the same record with
+fine codes 9 (pixel 5) and 2 (pixel 6) is 42 bits, the 34 above followed by::
+
+  1001 0010          fine codes 9 and 2
+
 Records are packed into 64-bit words from bit 63 down, running on across word
 boundaries. After an event's last record the word is filled with zeros. An
 event with no records has no data words.
+
+Fine time
+~~~~~~~~~
+
+The hit encoder fixes the record code of each event when it takes the event's
+header from the event builder. In that cycle it reads CTRL bit 5, writes it
+into header bit 23 and codes every record of the event with the fine-time
+field when it is set. Every header carries the flag, header-only events
+included. The encoder takes one event at a time and in event order, so the
+flag of event ``n`` is the value of bit 5 in the cycle ``t(n)`` in which its
+header is taken, and ``t(n)`` increases with ``n``. After reset bit 5 is 0
+and events have the flag clear until it is written.
+
+A CTRL write whose continuation 3 is decoded in cycle ``d`` changes bit 5 as
+the encoder sees it from cycle ``d + 2`` on. A header taken in cycle ``d + 1``
+or earlier has the old value and one taken in ``d + 2`` or later has the new
+one.
+
+The ports do not show ``t(n)``, but the bounds below hold. They use the cycle
+in which the framer fills a frame, as defined in Frame scheduling. *Event
+words* are headers and data words, in the order in which they leave.
+
+* The frame of the header of event ``n`` is filled in cycle ``t(n) + 2`` or
+  later, and the header enters the framer (see Observation points) in cycle
+  ``t(n) + 1`` or later.
+* At most nine event words wait between the encoder and the frames when a
+  header is taken. The tenth event word before the header of event ``n``, if
+  there is one, was therefore filled in cycle ``t(n) - 1`` or earlier.
+* The header of event ``n + 1`` is taken only after every data word of event
+  ``n`` has left the encoder, one per cycle, so ``t(n + 1) >= t(n) + 1 + D``,
+  where ``D`` is the number of data words that event ``n`` sends.
+
+For example, when bit 5 changes only once, in a write whose continuation 3
+is decoded in cycle ``d``, event ``n`` has the old format if its header frame is
+filled in cycle ``d + 3`` or earlier. It has the new format if the tenth event
+word before its header is filled in cycle ``d + 1`` or later. Between the two
+the flag can have either value, but it changes only once, so every event
+after the first with the new value has it too. A receiver decodes each event
+by its flag.
 
 Output link
 -----------

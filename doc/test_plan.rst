@@ -19,19 +19,22 @@ sgr_pll_model      Core clock, crossing strobe, cycle, crossing and phase number
 sgr_cmd_bfm        Command link: frames of every kind, triggers at exact crossings,
                    sync frames when idle, a log of every frame and its decode cycle
 sgr_fe_bfm         Discriminator pulses on chosen pixels, crossings, phases and
-                   lengths, answers to ``o_inject``, and the hit list
+                   lengths, TDC conversions and codes, answers to ``o_inject``,
+                   and the hit list
 sgr_lane_rx        Block lock, descrambling, deskew, event and service decoding, and the
                    lane, frame slot and port cycle of every service and idle frame
 sgr_ref_model      Expected events, replies and counters from hits and frames
 sgr_scoreboard     Received stream against the model, event by event
 ================== ==================================================================
 
-The front-end model derives the hit list from the waveform it drives, with
-the specification's rules. A hit is a leading edge, it takes the crossing and
-phase of that cycle, and its ToT counts the phase-0 cycles while the pixel is
+The front-end model derives the hit list from the waveform it drives, with the
+specification's rules. A hit is a conversion pulse, which the model drives one
+cycle after each leading edge. It takes the crossing and phase of the cycle
+before the pulse, and its ToT counts the phase-0 cycles while the pixel is
 high, saturating at 15. Overlapping pulses on one pixel are one pulse, a
-second leading edge in the crossing of the first makes no hit, masked pixels
-make no hits and nothing counts before crossing 1. It keeps only the pixels
+second conversion in the crossing of the pixel's previous hit makes no hit, a
+later hit ends the ToT count of the earlier one, masked pixels make no hits
+and nothing counts before crossing 1. It keeps only the pixels
 that are high and the edges still to come, so a 48 x 40 region matrix at full
 hit rate costs little beside the design.
 
@@ -565,7 +568,50 @@ pixcfg_window      PIXCFG_DATA reads at every offset from 0 to 32 cycles after t
                    Every reply, drop and counter read is checked, with the frame checks above. At
                    least one read must be dropped, and at least one PIXCFG_DATA read must meet a
                    change in the FIFO's fill inside its window.
+fine_switch        CTRL bit 5 written eight times during random traffic at latency 100, every
+                   other write a frame ahead of four triggers whose crossings carry clusters in
+                   three regions out of four, so that it arrives while large events are queued
+                   and in flight. Every event and record is compared with the model, and the
+                   flags in event order must follow the writes (see Fine time).
+fine_timing        Directed hit timing with the mode on, four rounds of 16 cases on one pixel
+                   each: edges in phase 8 with pulses of 1 to 140 cycles, one-cycle pulses and
+                   gaps across a crossing boundary, conversions without a pulse (one in phase 8),
+                   a pulse without a conversion, a conversion inside a pulse that made none, a
+                   second conversion in the crossing of the first, and a later conversion that
+                   ends the first hit's count. The test works out each hit's crossing, phase,
+                   ToT and code from the rules of Hit timing and checks them in the received
+                   events, and no other pixel may be read out. The model check runs as well.
+                   The latency is 100, or MAX_LATENCY when that is lower. A round starts 24
+                   crossings after the triggers of the one before, so that no buffer holds the
+                   records of two rounds, and an event of a triggered crossing with any flag
+                   set fails. Before the rounds, one pixel converts in every cycle from before
+                   the end of reset to four cycles after it, and three pixels convert around
+                   the start of crossing 1 (in its first cycle, which dates the hit to
+                   crossing 0, and in its second and sixth). Where the link locks before the
+                   reset latency has passed, a trigger of crossing 1 must read exactly the two
+                   hits of its second and sixth cycles, and the front-end model's list is
+                   checked in every build.
+fine_mask          Mask loads inside a crossing, with the mode on, in three rounds of eight
+                   cases. Each round loads masks on four pixels, writes the chains with those
+                   masks cleared and four others set, and sends the load as the next command
+                   frame, so its decode cycle ``d`` is known in advance. The new masks apply
+                   from date ``d + 9``, and every case lies in the crossing of that date: a
+                   masked edge followed by a conversion after the load, which is the pixel's
+                   hit, a hit followed by masked conversions in its crossing and the next,
+                   which make no hit and leave its ToT whole, and conversions in exactly
+                   ``d + 9`` and ``d + 10``, alone and in pairs, with the mask cleared or set.
+                   The front-end model applies each mask from the same date. The test works out
+                   every hit from the rules of Hit timing and checks it in the received events
+                   and in the front-end model's list, and the model check runs as well. At
+                   nibble phase 0 the date ``d + 9`` is phase 1 of its crossing, and
+                   ``+nibble_phase=7`` moves it to phase 8.
 ================== ==============================================================================
+
+``exact_hits``, ``inject_sweep`` and ``rate`` take ``+fine=0`` or ``+fine=1``,
+which writes CTRL bit 5 before the traffic starts. ``exact_hits`` then checks
+that every event carries that flag, and without the argument it checks the
+reset value 0. ``inject_sweep`` with the mode on also compares every injected
+pixel's code with the code of its conversion.
 
 Configurations
 --------------
@@ -599,7 +645,11 @@ in use the top-level C++ calls the column library (``Vsgr_column_*``) and
 contains no region.
 
 A run can carry ``timeout=SECONDS`` among its arguments, which the runner
-takes as its own time limit instead of passing it on. Builds and runs share
+takes as its own time limit instead of passing it on. A run with
+``build_error=TEXT`` passes only when its build stops with that error and no
+other (``column.fine7_refused`` checks that a column with ``FINE_W`` 7 is
+refused). Several errors are separated by ``|``, and the build must then
+report each of them and nothing else. Builds and runs share
 one pool of jobs, and a build's runs start as soon as it is built, ahead of
 the builds still waiting. The builds of the long runs start first, and the
 48 x 40 and 96 x 80 builds are made one at a time because each needs several
@@ -609,33 +659,107 @@ jobs, and of pool slots, that each build takes.
 ``make test`` runs every run of the list except the sweep below, the 48 x 40
 and 96 x 80 runs included, and ``make test-full`` runs the 96 x 80 runs alone.
 
+Fine time
+~~~~~~~~~
+
+The front-end BFM gives every leading edge that it drives, a scheduled pulse
+or an injection answer, a conversion pulse on ``i_tdc_hit`` one cycle after
+the first high cycle, with a code on ``i_tdc_code`` that is held until the
+pixel's next conversion. The code is the one given with the pulse, the next
+one queued for the pixel, or a random one from its own generator, so the
+tests' random stream is the same with and without codes. A directed test can
+also drive a conversion alone, or a pulse without one. The hit list dates a
+hit to the cycle before its conversion and carries its code. A masked pixel
+makes no hit and keeps its crossing free, and a directed test can change a
+pixel's mask from a given hit date, so that the list follows a load to the
+cycle.
+
+``fine_switch`` checks the order of the flags itself, from the link log.
+Mode 0 is the reset value and mode ``m`` is the value of the ``m``-th write
+of CTRL. A write reaches the encoder two cycles after its decode, so an event
+whose header was received before the write was decoded cannot have that
+write's mode or a later one. An event whose trigger frame was decoded after
+the write is decided at least four cycles after it and must have the write's
+mode or a later one. In between either format is accepted, but since headers
+are taken in event order, the modes of successive events never go back to an
+earlier write. For example, after writes of 1 and then 0, the flags of
+successive events can read 0 0 1 1 0 0 but never 0 1 0 1, because the last
+event would go back to the first write. These bounds are looser than those
+of the specification and rest only on the link log and the receive cycles.
+
+The fine-time runs are these. The parameter corners below also build
+``FINE_W`` 1 and 6 and run ``exact_hits`` there with the mode on, and the
+sweep adds six more such builds (``sweep_exact_*_f1_*`` and
+``sweep_exact_*_f6_*``), so that each of the two values meets both ends of
+every other parameter.
+
+============================= ==================================== ==============================
+Run                           Build                                Test
+============================= ==================================== ==============================
+exact_fine_on_4x4             4 x 4, one lane                      exact_hits, mode on
+exact_fine_off_4x4            4 x 4, one lane                      exact_hits, mode written off
+inject_sweep_fine_4x4         4 x 4, one lane                      inject_sweep, mode on
+fine_switch_4x4               4 x 4, one lane                      fine_switch
+fine_timing_4x4               4 x 4, one lane                      fine_timing
+fine_switch_8x4_2lanes        8 x 4, two lanes                     fine_switch
+fine_mask_4x4                 4 x 4, one lane                      fine_mask, load at phase 1
+fine_mask_4x4_phase7          4 x 4, one lane                      fine_mask, load at phase 8
+exact_fine_on_96x4            96 x 4 corner, ``FINE_W`` 6          exact_hits, mode on
+exact_fine_off_96x4           96 x 4 corner, ``FINE_W`` 6          exact_hits, mode written off
+exact_8x4_d4_l63_f1           8 x 4, two lanes, depth 4,           exact_hits, mode on
+                              MAX_LATENCY 63, ``FINE_W`` 1
+fine_timing_8x4_d4_l63_f1     as above                             fine_timing
+exact_4x8_4lanes_f6           4 x 8, four lanes, ``FINE_W`` 6      exact_hits, mode on
+fine_timing_4x8_4lanes_f6     as above                             fine_timing
+rate_48x40_fine               48 x 40 rate point                   rate, mode on, no target
+fine0_refused_4x4             4 x 4, one lane, ``FINE_W`` 0        build refused
+fine7_refused_4x4             4 x 4, one lane, ``FINE_W`` 7        build refused
+============================= ==================================== ==============================
+
+A ``FINE_W`` outside 1 to 6 is refused at elaboration by ``sgr_top`` and by
+every ``sgr_column`` below it, so the two refused top-level runs expect both
+messages (``sgr_top: FINE_W 7 is outside 1 to 6`` and the same from
+``sgr_column``). Verilator prints the column's first. The column unit has its
+own ``fine0_refused`` and ``fine7_refused``, which expect the column's
+message alone. At ``FINE_W`` 0 the build also stops on the zero-width part
+selects and casts that the parameter makes in the RTL and the testbench, and
+Verilator reports those beside the range errors. Both runs at 0 are
+therefore listed in ``dv/known_failures``.
+
 Parameter corners
 ~~~~~~~~~~~~~~~~~
 
 The parameters are tested at the ends of their ranges: 4 and 96 region
-columns, 4 and 80 region rows, buffer depth 4 and 16, one and four lanes, and
-a maximum latency of 63 and 511. Every pair of these minimum and maximum
-values is met by one of the five builds below or by the full-size build,
-whose buffer depth is free in the pairwise set. Each of the five runs
-``exact_hits`` at its maximum latency and ``empty_latency``, in
-``make test``. At full size ``rate`` compares every record with the model as
-``exact_hits`` does, so the full-size ``exact_hits`` run (latency 511 over 600
-crossings) is left to ``make sweep`` to keep CI within its time.
+columns, 4 and 80 region rows, buffer depth 4 and 16, one and four lanes, a
+maximum latency of 63 and 511, and ``FINE_W`` 1 and 6. Every pair of these
+minimum and maximum values is met by one of the six builds below or by the
+full-size build, whose buffer depth and ``FINE_W`` are free in the pairwise
+set. Each runs ``exact_hits`` at its maximum latency, with the mode on, in
+``make test``, and the first five also run ``empty_latency``. At full size
+``rate`` compares every record with the model as ``exact_hits`` does, so the
+full-size ``exact_hits`` run (latency 511 over 600 crossings) is left to
+``make sweep`` to keep CI within its time.
 
-=========== ============ ===== ===========
-Regions     Buffer depth Lanes MAX_LATENCY
-=========== ============ ===== ===========
-96 x 4      4            4     63
-96 x 4      16           1     511
-4 x 80      4            1     511
-4 x 80      16           4     63
-4 x 4       4            1     63
-=========== ============ ===== ===========
+=========== ============ ===== =========== ======
+Regions     Buffer depth Lanes MAX_LATENCY FINE_W
+=========== ============ ===== =========== ======
+96 x 4      4            4     63          6
+96 x 4      16           1     511         1
+4 x 80      4            1     511         6
+4 x 80      16           4     63          1
+4 x 4       4            1     63          1
+4 x 4       16           4     511         6
+=========== ============ ===== =========== ======
 
-``make sweep`` runs every corner of ``dv/tests/top.runs``, these five
+The first five builds already pair up the other parameters. No split of
+those five into two groups gives each ``FINE_W`` value both ends of every
+other parameter, so the sixth build, a cheap 4 x 4 one, brings the 16-entry
+buffers that the ``FINE_W`` 6 group lacks.
+
+``make sweep`` runs every corner of ``dv/tests/top.runs``, these six
 included. The others are the remaining minimum and maximum combinations, and
-two and three lanes at every size, 97 runs on 49 builds in all, 13 of the
-builds at 96 x 80. ``SWEEP`` narrows it by a pattern of the run names (for
+two and three lanes at every size, and the ``FINE_W`` builds above, 104 runs
+on 56 builds in all, 15 of the builds at 96 x 80. ``SWEEP`` narrows it by a pattern of the run names (for
 example ``SWEEP='_(4x4|96x4|4x80)_'``), because the 96 x 80 corners take far
 longer than the others. The sweep is not part of CI.
 
@@ -649,6 +773,11 @@ a column FIFO cannot be seen at the ports. The full-size rate run,
 ``top.rate_96x80``, sends 200 triggers and runs in ``make test`` with the
 other 96 x 80 runs. The measured figures of both are kept with the other
 results in the README.
+
+``top.rate_48x40_fine`` (seed 105) is the same run with fine time on. Its
+records are about a quarter longer, so the one lane comes close to full. It
+prints the same figures with no target, and it still compares every event
+with the model and fails on any mismatch.
 
 Directed cases
 --------------
@@ -776,9 +905,12 @@ The cover points are in ``dv/tb/sgr_cover.sv``. The module ``sgr_cover`` is
 placed in ``tb_top`` and watches the ports of ``sgr_top``, the framer input
 and the TMR copies (see Observation points in the interface specification).
 It follows the command link with the specification's lock rules, so a frame
-counts only where a locked decoder would act on it. ``sgr_cover_buffer`` is
-bound into every ``sgr_region_buffer`` and counts matched entries from its
-ports, and is bound only in instrumented builds (``SGR_COVERAGE``). Cover
+counts only where a locked decoder would act on it. The fine-time points that
+need a hit take the conversions that made one from the hit list of the
+front-end model, so a conversion of a masked pixel or a second conversion in
+a crossing does not count. ``sgr_cover_buffer`` is bound into every
+``sgr_region_buffer`` and counts matched entries from its ports, and is bound
+only in instrumented builds (``SGR_COVERAGE``). Cover
 properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
@@ -847,10 +979,28 @@ Verilator, so the crosses are covergroup bins instead.
    * - Reset in mid-traffic, command nibble and pixel edge in the first cycle after reset
      - ``c_reset_mid_traffic``, ``c_command_first_cycle_after_reset``, ``c_disc_first_cycle_after_reset``
      - reset
+   * - Header with the fine flag set, and clear after it had been set
+     - ``c_fine_flag_set``, ``c_fine_flag_clear``
+     - fine_switch, exact_fine_on_4x4, fine_timing
+   * - Fine flag changing at a header while another event is queued
+     - ``c_fine_switch_queued``
+     - fine_switch
+   * - Conversion that makes a hit dated to phase 8
+     - ``c_fine_hit_phase_8``
+     - fine_timing, exact_hits
+   * - Conversion that makes a hit with the pixel's discriminator low in the hit's cycle and its own
+     - ``c_fine_conversion_without_disc``
+     - fine_timing
+   * - Conversion in the first cycle after reset
+     - ``c_fine_conversion_first_cycle_after_reset``
+     - fine_timing
+   * - Fine-flagged event with records at ``FINE_W`` 1, 4 and 6 (3 bins)
+     - ``cg_fine.width.w1``, ``cg_fine.width.w4``, ``cg_fine.width.w6``
+     - the ``FINE_W`` 1 and 6 runs, exact_fine_on_4x4
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
-``dv/coverage/cover_points`` lists all 103 points, 66 covergroup bins and 37
+``dv/coverage/cover_points`` lists all 112 points, 69 covergroup bins and 43
 properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:

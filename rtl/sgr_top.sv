@@ -9,16 +9,19 @@ module sgr_top
     parameter int unsigned REGION_ROWS = 80,
     parameter int unsigned BUFFER_DEPTH = 12,
     parameter int unsigned N_LANES = 4,
-    parameter int unsigned MAX_LATENCY = 511
+    parameter int unsigned MAX_LATENCY = 511,
+    parameter int unsigned FINE_W = 4
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_bx_strobe,
-    input  logic [                                      3:0] i_cmd_data,
-    input  logic                                             i_cmd_valid,
-    input  logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] i_disc,
-    output logic [REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] o_inject,
-    output logic [                            N_LANES*8-1:0] o_lane_data
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_bx_strobe,
+    input  logic [                                             3:0] i_cmd_data,
+    input  logic                                                    i_cmd_valid,
+    input  logic [       REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] i_disc,
+    input  logic [       REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] i_tdc_hit,
+    input  logic [REGION_COLS*REGION_ROWS*REGION_PIXELS*FINE_W-1:0] i_tdc_code,
+    output logic [       REGION_COLS*REGION_ROWS*REGION_PIXELS-1:0] o_inject,
+    output logic [                                   N_LANES*8-1:0] o_lane_data
 );
 
   logic rst_n;
@@ -80,6 +83,7 @@ module sgr_top
   matrix_ctrl_t matrix_ctrl;
   logic [REGION_COLS-1:0] col_valid;
   col_record_t [REGION_COLS-1:0] col_record;
+  logic [REGION_COLS-1:0][REGION_PIXELS-1:0][FINE_W-1:0] col_fine;
   logic [REGION_COLS-1:0] col_next_valid;
   slot_t [REGION_COLS-1:0] col_next_slot;
   logic [REGION_COLS-1:0] col_ready;
@@ -91,6 +95,7 @@ module sgr_top
 
   logic item_valid;
   enc_item_t item;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] item_fine;
   logic item_ready;
   logic cnt_truncated;
   logic cnt_internal_error;
@@ -98,6 +103,10 @@ module sgr_top
   logic word_valid;
   link_word_t word;
   logic word_ready;
+
+  if (FINE_W < 1 || FINE_W > FINE_W_MAX) begin : g_bad_fine
+    $error("sgr_top: FINE_W %0d is outside 1 to %0d", FINE_W, FINE_W_MAX);
+  end
 
   // Reset
   sgr_reset_sync u_reset_sync (
@@ -255,16 +264,20 @@ module sgr_top
       .REGION_COLS (REGION_COLS),
       .REGION_ROWS (REGION_ROWS),
       .BUFFER_DEPTH(BUFFER_DEPTH),
-      .MAX_LATENCY (MAX_LATENCY)
+      .MAX_LATENCY (MAX_LATENCY),
+      .FINE_W      (FINE_W)
   ) u_matrix (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_ctrl          (matrix_ctrl),
       .i_disc          (i_disc),
+      .i_tdc_hit       (i_tdc_hit),
+      .i_tdc_code      (i_tdc_code),
       .o_inject        (o_inject),
       .o_cfg_dout      (cfg_dout),
       .o_col_valid     (col_valid),
       .o_col_record    (col_record),
+      .o_col_fine      (col_fine),
       .o_col_next_valid(col_next_valid),
       .o_col_next_slot (col_next_slot),
       .i_col_ready     (col_ready),
@@ -277,7 +290,8 @@ module sgr_top
 
   // Event builder
   sgr_event_builder #(
-      .REGION_COLS(REGION_COLS)
+      .REGION_COLS(REGION_COLS),
+      .FINE_W     (FINE_W)
   ) u_builder (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
@@ -288,6 +302,7 @@ module sgr_top
       .o_event_ready       (event_ready),
       .i_col_valid         (col_valid),
       .i_col_record        (col_record),
+      .i_col_fine          (col_fine),
       .i_col_next_valid    (col_next_valid),
       .i_col_next_slot     (col_next_slot),
       .o_col_ready         (col_ready),
@@ -298,21 +313,26 @@ module sgr_top
       .o_slot_release      (slot_release),
       .o_item_valid        (item_valid),
       .o_item              (item),
+      .o_item_fine         (item_fine),
       .i_item_ready        (item_ready),
       .o_cnt_truncated     (cnt_truncated),
       .o_cnt_internal_error(cnt_internal_error)
   );
 
   // Hit encoder
-  sgr_hit_encoder u_encoder (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_item_valid(item_valid),
-      .i_item      (item),
-      .o_item_ready(item_ready),
-      .o_word_valid(word_valid),
-      .o_word      (word),
-      .i_word_ready(word_ready)
+  sgr_hit_encoder #(
+      .FINE_W(FINE_W)
+  ) u_encoder (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_item_valid (item_valid),
+      .i_item       (item),
+      .i_item_fine  (item_fine),
+      .i_fine_enable(ctrl.fine_enable),
+      .o_item_ready (item_ready),
+      .o_word_valid (word_valid),
+      .o_word       (word),
+      .i_word_ready (word_ready)
   );
 
   // Output framer

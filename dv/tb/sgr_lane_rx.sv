@@ -6,7 +6,8 @@
 module sgr_lane_rx
   import sgr_tb_pkg::*;
 #(
-  parameter int unsigned N_LANES = 1
+  parameter int unsigned N_LANES = 1,
+  parameter int unsigned FINE_W = 4
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -46,6 +47,21 @@ module sgr_lane_rx
     bit slot_known;
     longint unsigned port_cycle;
   } lane_frame_t;
+
+  // Where an event word left: the port cycle of its frame's last byte and its lane
+  typedef struct {
+    longint unsigned port_cycle;
+    int unsigned lane;
+  } word_place_t;
+
+  localparam int unsigned WORDS_BEHIND = 10;
+
+  // The last event words, for the tenth before each header
+  word_place_t recent_words[$];
+
+  // Header words that entered the framer since reset and have not been
+  // received yet, filled by the top-level testbench
+  tb_framer_entry_t framer_entries[$];
 
   typedef enum int {
     DECODE_OK,
@@ -569,6 +585,7 @@ module sgr_lane_rx
     if (frame.sync == SYNC_DATA) begin
       data_frames++;
       log_word(frame);
+      note_word(frame);
       event_data(frame.payload);
       return;
     end
@@ -587,6 +604,7 @@ module sgr_lane_rx
         log_word(frame);
         log_header(frame.payload);
         event_header(frame.payload, frame.cycle);
+        open_event_place(frame);
       end
       default: begin
         service_frames++;
@@ -601,6 +619,40 @@ module sgr_lane_rx
         service_numbers.push_back(logical_frames);
       end
     endcase
+  endfunction
+
+  function automatic void note_word(input lane_frame_t frame);
+    word_place_t place;
+    place.port_cycle = frame.port_cycle;
+    place.lane = frame.lane;
+    recent_words.push_back(place);
+    while (recent_words.size() > WORDS_BEHIND) void'(recent_words.pop_front());
+  endfunction
+
+  // Called after event_header, which may have closed a header-only event already
+  function automatic void open_event_place(input lane_frame_t frame);
+    tb_event_t ev;
+    bit tenth_known = recent_words.size() == WORDS_BEHIND;
+    word_place_t tenth;
+    if (tenth_known) tenth = recent_words[0];
+    note_word(frame);
+    if (event_open) begin
+      open_event.fill_known = 1'b1;
+      open_event.header_port_cycle = frame.port_cycle;
+      open_event.header_lane = frame.lane;
+      open_event.tenth_known = tenth_known;
+      open_event.tenth_port_cycle = tenth.port_cycle;
+      open_event.tenth_lane = tenth.lane;
+    end else if (events.size() != 0) begin
+      ev = events.pop_back();
+      ev.fill_known = 1'b1;
+      ev.header_port_cycle = frame.port_cycle;
+      ev.header_lane = frame.lane;
+      ev.tenth_known = tenth_known;
+      ev.tenth_port_cycle = tenth.port_cycle;
+      ev.tenth_lane = tenth.lane;
+      events.push_back(ev);
+    end
   endfunction
 
   function automatic void close_event();
@@ -618,7 +670,8 @@ module sgr_lane_rx
     end
     open_event.count = word[61:30];
     open_event.tag = word[29:24];
-    open_event.event_num = word[23:17];
+    open_event.fine = word[23];
+    open_event.event_num = word[22:17];
     open_event.dropped = word[16];
     open_event.overflow = word[15];
     open_event.truncated = word[14];
@@ -628,6 +681,25 @@ module sgr_lane_rx
     open_event.record_count = int'(word[10:0]);
     open_event.records.delete();
     open_event.header_cycle = cycle;
+    open_event.data_words = 0;
+    open_event.fill_known = 1'b0;
+    open_event.tenth_known = 1'b0;
+    open_event.framer_known = 1'b0;
+    open_event.framer_cycle = 0;
+    begin
+      int found = -1;
+      foreach (framer_entries[n]) begin
+        if (framer_entries[n].word == word) begin
+          found = n;
+          break;
+        end
+      end
+      if (found >= 0) begin
+        open_event.framer_known = 1'b1;
+        open_event.framer_cycle = framer_entries[found].cycle;
+        repeat (found + 1) void'(framer_entries.pop_front());
+      end
+    end
     if (open_event.record_count > MAX_RECORDS) begin
       rx_error($sformatf("header with record count %0d", open_event.record_count));
     end
@@ -649,6 +721,7 @@ module sgr_lane_rx
       rx_error($sformatf("data word outside an event: %016h", word));
       return;
     end
+    open_event.data_words++;
     if (event_bad) begin
       return;
     end
@@ -736,6 +809,7 @@ module sgr_lane_rx
     record.hitmap = '0;
     record.phase = '0;
     record.tot = '0;
+    record.code = '0;
 
     // Address
     if (!fetch(1, b)) return DECODE_MORE;
@@ -824,6 +898,17 @@ module sgr_lane_rx
       end
     end
 
+    // Fine codes, only in an event with the fine-time flag
+    if (open_event.fine) begin
+      /*verilator unroll_disable*/
+      for (int p = 0; p < 16; p++) begin
+        if (record.hitmap[p]) begin
+          if (!fetch(FINE_W, value)) return DECODE_MORE;
+          record.code[p] = TB_FINE_W_MAX'(value);
+        end
+      end
+    end
+
     // Canonical phase form and range
     fired = 0;
     value = 0;
@@ -861,6 +946,8 @@ module sgr_lane_rx
       end
       restart_all();
       logical_frames = 0;
+      recent_words.delete();
+      framer_entries.delete();
     end else begin
       // The receiver's loops stay rolled, which keeps one copy of it in the build
       /*verilator unroll_disable*/

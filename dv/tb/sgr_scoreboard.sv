@@ -6,6 +6,17 @@ package sgr_scoreboard_pkg;
   localparam int unsigned FIRST_COUNTER_ADDR = 16;
   localparam int unsigned LAST_COUNTER_ADDR = 28;
 
+  // A CTRL write decoded in d reaches the encoder in d + 2, a header frame is
+  // filled at least 2 cycles after its take, and the tenth event word before
+  // it at least 1 cycle before. An external trigger is decided no sooner
+  // than QUEUE_DECISION_DELAY cycles after its frame's decode, and its header
+  // cannot be taken before that. Where the testbench sees the framer, a
+  // header enters it at least 1 cycle after its take.
+  localparam longint unsigned FINE_WRITE_DELAY = 2;
+  localparam longint unsigned FINE_HEADER_LEAD = 2;
+  localparam longint unsigned FINE_ENTRY_LEAD = 1;
+  localparam longint unsigned FINE_TENTH_LAG = 1;
+
   // A window edge as it was read out: the reported count of its event and
   // the phase and ToT of its pixel
   typedef struct {
@@ -48,6 +59,15 @@ package sgr_scoreboard_pkg;
     bit count_only = 0;
     int unsigned failures = 0;
 
+    // Earliest cycle in which the previous event's header can have been
+    // taken, given the flags seen so far, and that event's data words
+    longint unsigned fine_take = 0;
+    int unsigned fine_words = 0;
+    bit fine_event = 0;
+    int unsigned fine_events = 0;
+    int unsigned fine_either = 0;
+    int unsigned fine_records = 0;
+
     function new(string setup, int unsigned seed);
       this.setup = setup;
       this.seed = seed;
@@ -61,7 +81,7 @@ package sgr_scoreboard_pkg;
       $fatal(1, "FAIL [%s seed %0d] cycle %0d: %s", setup, seed, cycle, what);
     endfunction
 
-    function string header_text(bit [31:0] count, bit [5:0] tag, bit [6:0] event_num);
+    function string header_text(bit [31:0] count, bit [5:0] tag, bit [5:0] event_num);
       return $sformatf("count %0d tag %0d event %0d", count, tag, event_num);
     endfunction
 
@@ -73,8 +93,89 @@ package sgr_scoreboard_pkg;
 
     function string record_text(tb_record_t rec);
       string text = $sformatf("(%0d,%0d) map %04h", rec.col, rec.row, rec.hitmap);
-      for (int p = 0; p < 16; p++) if (rec.hitmap[p]) text = {text, $sformatf(" p%0d:%0d/%0d", p, rec.phase[p], rec.tot[p])};
+      for (int p = 0; p < 16; p++) begin
+        if (!rec.hitmap[p]) continue;
+        text = {text, $sformatf(" p%0d:%0d/%0d", p, rec.phase[p], rec.tot[p])};
+        if (fine_event) text = {text, $sformatf("/%0d", rec.code[p])};
+      end
       return text;
+    endfunction
+
+    // Bit 5 as the encoder sees it in a cycle
+    function bit fine_in_force(exp_event_t exp, longint unsigned cycle);
+      bit value = 0;
+      foreach (exp.fine_write_cycle[n])
+        if (exp.fine_write_cycle[n] + FINE_WRITE_DELAY <= cycle) value = exp.fine_write_value[n];
+      return value;
+    endfunction
+
+    // The header flag must be bit 5 in some take cycle that the fill cycles
+    // allow and that follows the previous event's take and data words.
+    // Keeping the earliest such cycle is exact, because the only link between
+    // events is a lower bound on the next take that grows with this one.
+    function void check_fine_flag(int k, exp_event_t exp, tb_event_t got, string what);
+      longint unsigned lo = 0;
+      longint unsigned hi = 0;
+      longint unsigned take;
+      bit bounded = 1;
+      bit found = 0;
+      bit other = 0;
+      fine_event = got.fine;
+      if (got.fine) fine_events++;
+      if (k == 0) begin
+        fine_take = 0;
+        fine_words = 0;
+      end else begin
+        lo = fine_take + 1 + fine_words;
+      end
+      if (got.tenth_known && frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG > lo)
+        lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
+      if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY > lo) lo = exp.decode_cycle + QUEUE_DECISION_DELAY;
+
+      // upper bounds, both of which an RTL build always has
+      if (got.fill_known) begin
+        hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
+      end else begin
+        fail(got.header_cycle, $sformatf("%s header frame not placed, so its fine flag cannot be checked", what));
+        bounded = 0;
+      end
+`ifndef SGR_NETLIST
+      if (!got.framer_known) begin
+        fail(got.header_cycle, $sformatf("%s header never seen entering the framer", what));
+        bounded = 0;
+      end
+`endif
+      if (got.framer_known && got.framer_cycle - FINE_ENTRY_LEAD < hi) hi = got.framer_cycle - FINE_ENTRY_LEAD;
+      if (bounded && lo > hi) begin
+        fail(got.header_cycle, $sformatf("%s header must be taken from cycle %0d on and by cycle %0d, which no cycle fits",
+                                         what, lo, hi));
+        bounded = 0;
+      end
+
+      // candidates: lo itself and every cycle in which a write reaches the encoder
+      take = lo;
+      if (bounded) begin
+        if (fine_in_force(exp, take) == got.fine) found = 1;
+        else other = 1;
+        foreach (exp.fine_write_cycle[n]) begin
+          longint unsigned at = exp.fine_write_cycle[n] + FINE_WRITE_DELAY;
+          if (n > 0 && exp.fine_write_cycle[n] <= exp.fine_write_cycle[n-1])
+            fail(got.header_cycle, $sformatf("model: CTRL writes out of order, cycle %0d after %0d",
+                                             exp.fine_write_cycle[n], exp.fine_write_cycle[n-1]));
+          if (at <= lo || at > hi) continue;
+          if (fine_in_force(exp, at) != got.fine) other = 1;
+          else if (!found) begin
+            take = at;
+            found = 1;
+          end
+        end
+        if (!found)
+          fail(got.header_cycle, $sformatf("%s fine flag %0d, but CTRL bit 5 is %0d in every take cycle from %0d to %0d",
+                                           what, got.fine, !got.fine, lo, hi));
+      end
+      if (found && other) fine_either++;
+      fine_take = take;
+      fine_words = got.data_words;
     endfunction
 
     // Takes a received pixel as a window edge of that pixel whose crossings
@@ -88,6 +189,7 @@ package sgr_scoreboard_pkg;
             (chosen < 0 || exp.loose[n].hit.crossing < exp.loose[chosen].hit.crossing))
           chosen = n;
       if (chosen < 0 || got.phase[p] > 8) return 0;
+      if (fine_event && got.code[p] != TB_FINE_W_MAX'(exp.loose[chosen].hit.code)) return 0;
       loose_used[int'(exp.loose[chosen].id)] = 1;
       seen.hit = exp.loose[chosen].hit;
       seen.count = count;
@@ -124,6 +226,8 @@ package sgr_scoreboard_pkg;
         if (want.rec.hitmap[p] && want.rec.phase[p] != got.phase[p]) return $sformatf("phase of pixel %0d", p);
         if (want.rec.hitmap[p] && !want.tot_free[p] && want.rec.tot[p] != got.tot[p])
           return $sformatf("ToT of pixel %0d", p);
+        if (fine_event && want.rec.hitmap[p] && want.rec.code[p] != got.code[p])
+          return $sformatf("fine code of pixel %0d", p);
         if (!want.rec.hitmap[p] && got.hitmap[p] && !take_loose(exp, got, p, count))
           return $sformatf("pixel %0d not driven in this crossing", p);
       end
@@ -147,6 +251,7 @@ package sgr_scoreboard_pkg;
       bit may_truncate = exp.records.size() > MAX_RECORDS;
       bit must_truncate;
 
+      check_fine_flag(k, exp, got, what);
       if (got.count != exp.count || got.tag != exp.tag || got.event_num != exp.event_num)
         fail(at, $sformatf("%s header expected %s, seen %s", what, header_text(exp.count, exp.tag, exp.event_num),
                            header_text(got.count, got.tag, got.event_num)));
@@ -215,6 +320,7 @@ package sgr_scoreboard_pkg;
                              record_text(got.records[r]), differs));
         hits_read += $countones(got.records[r].hitmap);
         records_checked++;
+        if (fine_event) fine_records++;
       end
       cut = got.records.size() < got.record_count;
       if (cut && !(exp.may_cut || may_be_partial))
@@ -363,9 +469,9 @@ package sgr_scoreboard_pkg;
     endfunction
 
     function void summary();
-      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut",
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut; %0d events and %0d records with fine codes, %0d events that may take either format",
                setup, seed, events_checked, records_checked, replies_checked, replies_dropped, dropped_seen,
-               incomplete_seen, overflow_seen, cut_seen);
+               incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records, fine_either);
     endfunction
 
   endclass

@@ -13,7 +13,11 @@ package sgr_tb_pkg;
     int unsigned phase;
     int unsigned tot;
     longint unsigned cycle;
+    int unsigned code;
   } tb_hit_t;
+
+  // Widest fine-time code of the parameter range
+  localparam int unsigned TB_FINE_W_MAX = 6;
 
   // Frame kinds of the command link
   typedef enum int {
@@ -51,13 +55,15 @@ package sgr_tb_pkg;
     bit [15:0] hitmap;
     bit [15:0][3:0] phase;
     bit [15:0][3:0] tot;
+    bit [15:0][TB_FINE_W_MAX-1:0] code;
   } tb_record_t;
 
   // One event as the lane receiver decoded it
   typedef struct {
     bit [31:0] count;
     bit [5:0] tag;
-    bit [6:0] event_num;
+    bit fine;
+    bit [5:0] event_num;
     bit dropped;
     bit overflow;
     bit truncated;
@@ -67,7 +73,25 @@ package sgr_tb_pkg;
     int unsigned record_count;
     tb_record_t records[$];
     longint unsigned header_cycle;
+    int unsigned data_words;
+    // Port cycle of the last byte and lane of the header's frame, and of the
+    // tenth event word before it when there is one
+    bit fill_known;
+    longint unsigned header_port_cycle;
+    int unsigned header_lane;
+    bit tenth_known;
+    longint unsigned tenth_port_cycle;
+    int unsigned tenth_lane;
+    // Cycle in which the header entered the framer, where the testbench can see it
+    bit framer_known;
+    longint unsigned framer_cycle;
   } tb_event_t;
+
+  // A header word as it entered the framer
+  typedef struct {
+    longint unsigned cycle;
+    bit [63:0] word;
+  } tb_framer_entry_t;
 
   // One service frame as the lane receiver decoded it. The lane and the
   // lane frame slot are known once the receiver has seen slot 0 after reset.

@@ -14,24 +14,28 @@ module sgr_column
     parameter int unsigned BUFFER_DEPTH  = 12,
     parameter int unsigned MAX_LATENCY   = 511,
     parameter int unsigned COUNT_DELAY   = MATCH_COUNT_DELAY,
-    parameter int unsigned SUMMARY_DELAY = 16
+    parameter int unsigned SUMMARY_DELAY = 16,
+    parameter int unsigned FINE_W        = 4
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic         [                    COL_W-1:0] i_col_index,
-    input  matrix_ctrl_t                                 i_ctrl,
-    input  logic         [REGION_ROWS*REGION_PIXELS-1:0] i_disc,
-    output logic         [REGION_ROWS*REGION_PIXELS-1:0] o_inject,
-    output logic                                         o_cfg_dout,
-    output logic                                         o_valid,
-    output col_record_t                                  o_record,
-    output logic                                         o_next_valid,
-    output slot_t                                        o_next_slot,
-    input  logic                                         i_ready,
-    output slot_ptr_t                                    o_passed,
-    output logic         [              COL_COUNT_W-1:0] o_count,
-    output logic         [              COL_COUNT_W-1:0] o_overflows,
-    output logic         [              HITOR_LINES-1:0] o_hitor
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  logic         [                           COL_W-1:0]             i_col_index,
+    input  matrix_ctrl_t                                                    i_ctrl,
+    input  logic         [       REGION_ROWS*REGION_PIXELS-1:0]             i_disc,
+    input  logic         [       REGION_ROWS*REGION_PIXELS-1:0]             i_tdc_hit,
+    input  logic         [REGION_ROWS*REGION_PIXELS*FINE_W-1:0]             i_tdc_code,
+    output logic         [       REGION_ROWS*REGION_PIXELS-1:0]             o_inject,
+    output logic                                                            o_cfg_dout,
+    output logic                                                            o_valid,
+    output col_record_t                                                     o_record,
+    output logic         [                   REGION_PIXELS-1:0][FINE_W-1:0] o_record_fine,
+    output logic                                                            o_next_valid,
+    output slot_t                                                           o_next_slot,
+    input  logic                                                            i_ready,
+    output slot_ptr_t                                                       o_passed,
+    output logic         [                     COL_COUNT_W-1:0]             o_count,
+    output logic         [                     COL_COUNT_W-1:0]             o_overflows,
+    output logic         [                     HITOR_LINES-1:0]             o_hitor
 );
 
   localparam int unsigned CTRL_GROUP_ROWS = 10;
@@ -61,9 +65,21 @@ module sgr_column
   typedef struct packed {
     logic [REGION_PIXELS-1:0][PHASE_W-1:0] phase;
     logic [REGION_PIXELS-1:0][TOT_W-1:0]   tot;
+    logic [REGION_PIXELS-1:0][FINE_W-1:0]  fine;
   } coded_record_t;
 
   localparam int unsigned FIFO_W = SLOT_W + ROW_W + $bits(coded_record_t);
+
+  // Column storage must stay in flip-flops, below the RAM threshold
+  localparam int unsigned FLOP_ARRAY_LIMIT = 4096;
+
+  if (FINE_W < 1 || FINE_W > FINE_W_MAX) begin : g_bad_fine
+    $error("sgr_column: FINE_W %0d is outside 1 to %0d", FINE_W, FINE_W_MAX);
+  end
+
+  if (FIFO_W * COL_FIFO_DEPTH >= FLOP_ARRAY_LIMIT) begin : g_fifo_too_large
+    $error("sgr_column: a %0d-bit FIFO does not stay in flip-flops", FIFO_W * COL_FIFO_DEPTH);
+  end
 
   if (CTRL_GROUPS > FANOUT_DELAY || REGION_ROWS > (1 << ROW_W) || COUNT_DELAY <= MATCH_CYCLE
       || SUMMARY_DELAY <= PULSE_CYCLE + SEGMENTS) begin : g_bad_size
@@ -203,12 +219,15 @@ module sgr_column
 
     sgr_region #(
         .BUFFER_DEPTH(BUFFER_DEPTH),
-        .MAX_LATENCY (MAX_LATENCY)
+        .MAX_LATENCY (MAX_LATENCY),
+        .FINE_W      (FINE_W)
     ) u_region (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_ctrl        (group_ctrl[row/CTRL_GROUP_ROWS]),
         .i_disc        (i_disc[row*REGION_PIXELS+:REGION_PIXELS]),
+        .i_tdc_hit     (i_tdc_hit[row*REGION_PIXELS+:REGION_PIXELS]),
+        .i_tdc_code    (i_tdc_code[row*REGION_PIXELS*FINE_W+:REGION_PIXELS*FINE_W]),
         .o_inject      (o_inject[row*REGION_PIXELS+:REGION_PIXELS]),
         .i_read_slot   (segment_slot[SEGMENT]),
         .o_req         (region_req[row]),
@@ -216,6 +235,7 @@ module sgr_column
         .o_record_valid(region_record_valid[row]),
         .o_record_phase(region_record[row].phase),
         .o_record_tot  (region_record[row].tot),
+        .o_record_fine (region_record[row].fine),
         .o_match       (region_match[row]),
         .o_overflow    (region_overflow[row]),
         .o_hitor       (region_hitor[row]),
@@ -471,10 +491,11 @@ module sgr_column
 
   // Record decode
   // Regions and FIFO keep a phase code per pixel, and a code from PHASES up
-  // marks a pixel without a hit, whose phase and ToT read as zero.
+  // marks a pixel without a hit, whose phase, ToT and fine code read as zero.
   always_comb begin
     coded_record_t coded;
     o_record = '0;
+    o_record_fine = '0;
     {o_record.slot, o_record.row, coded} = fifo_data;
     o_record.col = i_col_index;
     for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
@@ -482,6 +503,7 @@ module sgr_column
         o_record.data.hitmap[pixel] = 1'b1;
         o_record.data.phase[pixel] = coded.phase[pixel];
         o_record.data.tot[pixel] = coded.tot[pixel];
+        o_record_fine[pixel] = coded.fine[pixel];
       end
     end
   end
@@ -596,6 +618,7 @@ module sgr_column
   logic [ROW_W:0] enabled_r;
   logic hold_r;
   col_record_t hold_record_r;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] hold_fine_r;
   slot_ptr_t passed_last_r;
 
   // The FIFO keeps push order, so records leave in slot order when they enter
@@ -640,6 +663,7 @@ module sgr_column
     if (!i_rst_n) begin
       hold_r <= 1'b0;
       hold_record_r <= '0;
+      hold_fine_r <= '0;
       pushed_ahead_r <= 1'b0;
       ahead_base_r <= '0;
       passed_last_r <= '0;
@@ -649,11 +673,12 @@ module sgr_column
         pushed_ahead_r <= 1'b0;
       end else if (push_ahead) begin
         pushed_ahead_r <= 1'b1;
-        ahead_base_r <= passed_ptr_r;
+        ahead_base_r   <= passed_ptr_r;
       end else if (ahead_base_r != passed_ptr_r) begin
         pushed_ahead_r <= 1'b0;
       end
       hold_record_r <= o_record;
+      hold_fine_r   <= o_record_fine;
       passed_last_r <= clear ? '0 : passed_ptr_r;
     end
   end
@@ -662,7 +687,7 @@ module sgr_column
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     o_valid && !i_ready |=> o_valid && $stable(
-      o_record
+      {o_record, o_record_fine}
   ));
 `endif
 
@@ -679,8 +704,7 @@ module sgr_column
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     !grant || !granted_rows_r[ROW_INDEX_W'(grant_row)]);
   a_grant_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !grant || 32'(grant_row) < REGION_ROWS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant || 32'(grant_row) < REGION_ROWS);
   a_trigger_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
     !base_trigger || base_ctrl_r.bcast.slot == seen_ptr_r[SLOT_W-1:0]);
@@ -708,7 +732,7 @@ module sgr_column
     (region_record_valid & ~region_fetch_r) == '0);
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-    !hold_r || (o_valid && o_record == hold_record_r));
+    !hold_r || (o_valid && o_record == hold_record_r && o_record_fine == hold_fine_r));
 
   for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_record_check
     logic [REGION_ROWS-1:0] segment_grants;

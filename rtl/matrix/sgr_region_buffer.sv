@@ -8,7 +8,8 @@ module sgr_region_buffer
   import sgr_pkg::*;
 #(
     parameter int unsigned BUFFER_DEPTH = 12,
-    parameter int unsigned MAX_LATENCY  = 511
+    parameter int unsigned MAX_LATENCY  = 511,
+    parameter int unsigned FINE_W       = 4
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -21,6 +22,7 @@ module sgr_region_buffer
     input  hitmap_t                                  i_hitmap,
     input  logic    [REGION_PIXELS-1:0][PHASE_W-1:0] i_phase,
     input  logic    [REGION_PIXELS-1:0][  TOT_W-1:0] i_tot,
+    input  logic    [REGION_PIXELS-1:0][ FINE_W-1:0] i_fine,
     input  hitmap_t                                  i_tot_step,
     input  hitmap_t                                  i_continue,
     input  hitmap_t                                  i_done,
@@ -31,6 +33,7 @@ module sgr_region_buffer
     output logic                                     o_record_valid,
     output logic    [REGION_PIXELS-1:0][PHASE_W-1:0] o_record_phase,
     output logic    [REGION_PIXELS-1:0][  TOT_W-1:0] o_record_tot,
+    output logic    [REGION_PIXELS-1:0][ FINE_W-1:0] o_record_fine,
     output logic                                     o_match,
     output logic                                     o_overflow
 );
@@ -53,6 +56,7 @@ module sgr_region_buffer
   typedef logic [BUFFER_DEPTH-1:0] entry_set_t;
   typedef logic [REGION_PIXELS-1:0][PHASE_W-1:0] phase_set_t;
   typedef logic [REGION_PIXELS-1:0][TOT_W-1:0] tot_set_t;
+  typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_set_t;
   typedef logic [REGION_PIXELS-1:0][INDEX_W-1:0] pointer_set_t;
 
   // Entry state
@@ -66,6 +70,7 @@ module sgr_region_buffer
   key_t key_mem[BUFFER_DEPTH];
   phase_set_t phase_mem[BUFFER_DEPTH];
   tot_set_t tot_mem[BUFFER_DEPTH];
+  fine_set_t fine_mem[BUFFER_DEPTH];
 
   // ToT pointers of running pulses
   pointer_set_t pointer_r;
@@ -87,6 +92,7 @@ module sgr_region_buffer
   logic record_out_r;
   phase_set_t record_phase_r;
   tot_set_t record_tot_r;
+  fine_set_t record_fine_r;
   logic req_r;
   logic match_r;
   logic overflow_r;
@@ -187,14 +193,16 @@ module sgr_region_buffer
   // Entry storage
   // A new record takes the ToT counts without the marker's own step. Only
   // pulses that are still high at the marker take that step, and they keep a
-  // pointer and write their final count later. The ToT of a pixel that did
-  // not fire is stored as it comes, since its phase code marks it unused.
+  // pointer and write their final count later. The ToT and fine code of a
+  // pixel that did not fire are stored as they come, since its phase code
+  // marks them unused.
   // Each store has one indexed write, which keeps simulation cheap.
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       key_mem[alloc_index]   <= i_close_stamp[KEY_W-1:0];
       phase_mem[alloc_index] <= coded_phases(i_phase, i_hitmap);
       tot_mem[alloc_index]   <= i_tot;
+      fine_mem[alloc_index]  <= i_fine;
     end
     if (trigger && bcast_hits != '0) begin
       key_mem[index_of(bcast_hits)] <= KEY_W'(i_bcast.slot);
@@ -224,11 +232,13 @@ module sgr_region_buffer
     if (record_valid_r) begin
       record_phase_r <= phase_mem[read_index_r];
       record_tot_r   <= tot_mem[read_index_r];
+      record_fine_r  <= fine_mem[read_index_r];
     end
   end
 
   assign o_record_phase = record_phase_r;
   assign o_record_tot   = record_tot_r;
+  assign o_record_fine  = record_fine_r;
 
   // Request, record valid and overflow
   always_ff @(posedge i_clk) begin
@@ -435,6 +445,17 @@ module sgr_region_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !keys_equal);
 
 `ifdef FORMAL
+  // Stored phase and fine codes as vectors, for the harness's record check
+  phase_set_t [BUFFER_DEPTH-1:0] phase_view;
+  fine_set_t [BUFFER_DEPTH-1:0] fine_view;
+
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      phase_view[e] = phase_mem[e];
+      fine_view[e]  = fine_mem[e];
+    end
+  end
+
   // Every queued index is a matched entry
   for (genvar k = 0; k < BUFFER_DEPTH; k++) begin : g_order_check
     a_order_matched :

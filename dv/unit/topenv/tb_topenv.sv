@@ -7,7 +7,8 @@ module tb_topenv
   import sgr_scoreboard_pkg::*;
 #(
   parameter int unsigned REGION_COLS = 4,
-  parameter int unsigned REGION_ROWS = 4
+  parameter int unsigned REGION_ROWS = 4,
+  parameter int unsigned FINE_W = 4
 );
 
   localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * 16;
@@ -20,6 +21,8 @@ module tb_topenv
   longint crossing;
   int unsigned phase;
   logic [PIXELS-1:0] disc;
+  logic [PIXELS-1:0] tdc_hit;
+  logic [PIXELS*FINE_W-1:0] tdc_code;
   logic [PIXELS-1:0] inject;
   int unsigned seed = 1;
   int unsigned checks = 0;
@@ -35,7 +38,8 @@ module tb_topenv
 
   sgr_fe_bfm #(
     .REGION_COLS(REGION_COLS),
-    .REGION_ROWS(REGION_ROWS)
+    .REGION_ROWS(REGION_ROWS),
+    .FINE_W     (FINE_W)
   ) u_fe (
     .i_clk     (clk),
     .i_rst_n   (rst_n),
@@ -43,6 +47,8 @@ module tb_topenv
     .i_crossing(crossing),
     .i_phase   (phase),
     .o_disc    (disc),
+    .o_tdc_hit (tdc_hit),
+    .o_tdc_code(tdc_code),
     .i_inject  (inject)
   );
 
@@ -158,6 +164,116 @@ module tb_topenv
     expect_equal("front end idle", 1, u_fe.idle());
   endtask
 
+  // Fine TDC model: conversions, codes and the hits they make
+  function automatic void expect_hit(string what, int unsigned col, int unsigned row, int unsigned pixel,
+                                     longint c, int unsigned phase, int unsigned tot, int unsigned code);
+    tb_hit_t found[$];
+    hits_of(col, row, pixel, found);
+    expect_equal({what, ": hits"}, 1, found.size());
+    if (found.size() == 0) return;
+    expect_equal({what, ": crossing"}, c, found[0].crossing);
+    expect_equal({what, ": phase"}, phase, found[0].phase);
+    expect_equal({what, ": ToT"}, tot, found[0].tot);
+    expect_equal({what, ": code"}, code, found[0].code);
+  endfunction
+
+  task automatic test_fe_fine();
+    longint c;
+    longint unsigned start;
+    int unsigned index;
+    int unsigned held;
+    tb_hit_t found[$];
+
+    u_fe.clear_hits();
+    c = crossing + 3;
+
+    // a queued code, a code given with the pulse, and a random one
+    u_fe.queue_code(0, 0, 1, 5);
+    u_fe.drive_pulse(0, 0, 1, c, 2, 20);
+    u_fe.pulse_with_code(pixel_index(0, 0, 2), u_fe.cycle_of(c, 6), 9, 11);
+    u_fe.drive_pulse(0, 0, 3, c, 0, 9);
+
+    // a hit in the last cycle of a crossing keeps the next phase 0 in its ToT
+    u_fe.pulse_with_code(pixel_index(0, 0, 4), u_fe.cycle_of(c, 8), 11, 7);
+
+    // a discriminator pulse without conversion makes no hit
+    u_fe.pulse_with_code(pixel_index(0, 0, 5), u_fe.cycle_of(c, 1), 30, -1, 1'b1);
+
+    // a conversion without a discriminator pulse is a hit of the cycle before, with ToT 0
+    u_fe.convert(0, 0, 6, c, 4, 9);
+
+    // a second conversion in the crossing is ignored, and its code is not taken
+    u_fe.pulse_with_code(pixel_index(0, 0, 7), u_fe.cycle_of(c, 1), 40, 3);
+    u_fe.convert(0, 0, 7, c, 7, 12);
+
+    // a conversion in a later crossing inside the same pulse ends the first hit's count
+    u_fe.pulse_with_code(pixel_index(0, 1, 0), u_fe.cycle_of(c, 3), 40, 1);
+    u_fe.convert(0, 1, 0, c + 2, 5, 2);
+
+    // one-cycle pulses with one-cycle gaps, in two crossings
+    u_fe.pulse_with_code(pixel_index(0, 1, 1), u_fe.cycle_of(c, 7), 1, 4);
+    u_fe.pulse_with_code(pixel_index(0, 1, 1), u_fe.cycle_of(c + 1, 0), 1, 6);
+    u_fe.pulse_with_code(pixel_index(0, 1, 1), u_fe.cycle_of(c + 1, 2), 1, 8);
+
+    // a code wider than FINE_W is driven and listed in its low bits, and two
+    // conversions of one pixel in one cycle are one pulse with the last code
+    u_fe.convert(0, 1, 2, c, 5, (1 << FINE_W) + 3);
+    u_fe.convert(0, 1, 3, c, 6, 1);
+    u_fe.convert(0, 1, 3, c, 6, 2);
+
+    // waveform: the pulse one cycle after the first high cycle, the code held after it
+    index = pixel_index(0, 0, 1);
+    start = u_fe.cycle_of(c, 2);
+    while (cycle < start - 1) tick();
+    for (int n = 0; n < 6; n++) begin
+      expect_equal("conversion one cycle after the edge", cycle == start + 1, tdc_hit[index]);
+      if (cycle > start) expect_equal("code held", 5, tdc_code[FINE_W*index+:FINE_W]);
+      tick();
+    end
+    held = 0;
+    while (!u_fe.idle()) begin
+      tick();
+      held++;
+      if (held > 2000) $fatal(1, "FAIL [topenv seed %0d]: fine front end never idle", seed);
+    end
+    tick(2);
+
+    expect_hit("queued code", 0, 0, 1, c, 2, 2, 5);
+    expect_hit("code with the pulse", 0, 0, 2, c, 6, 1, 11);
+    hits_of(0, 0, 3, found);
+    expect_equal("random code: hits", 1, found.size());
+    expect_equal("random code within FINE_W", 1, found.size() == 1 && found[0].code < (1 << FINE_W));
+    expect_hit("last cycle of a crossing", 0, 0, 4, c, 8, 2, 7);
+    hits_of(0, 0, 5, found);
+    expect_equal("pulse without conversion: hits", 0, found.size());
+    expect_hit("conversion alone", 0, 0, 6, c, 3, 0, 9);
+    expect_hit("second conversion in a crossing", 0, 0, 7, c, 1, 4, 3);
+    hits_of(0, 1, 0, found);
+    expect_equal("later conversion in a pulse: hits", 2, found.size());
+    if (found.size() == 2) begin
+      expect_equal("later conversion: first ToT", 2, found[0].tot);
+      expect_equal("later conversion: first code", 1, found[0].code);
+      expect_equal("later conversion: second crossing", c + 2, found[1].crossing);
+      expect_equal("later conversion: second phase", 4, found[1].phase);
+      expect_equal("later conversion: second ToT", 2, found[1].tot);
+      expect_equal("later conversion: second code", 2, found[1].code);
+    end
+    hits_of(0, 1, 1, found);
+    expect_equal("one-cycle pulses: hits", 2, found.size());
+    if (found.size() == 2) begin
+      expect_equal("one-cycle pulses: first phase", 7, found[0].phase);
+      expect_equal("one-cycle pulses: first ToT", 0, found[0].tot);
+      expect_equal("one-cycle pulses: first code", 4, found[0].code);
+      expect_equal("one-cycle pulses: second crossing", c + 1, found[1].crossing);
+      expect_equal("one-cycle pulses: second phase", 0, found[1].phase);
+      expect_equal("one-cycle pulses: second ToT", 1, found[1].tot);
+      expect_equal("one-cycle pulses: second code", 6, found[1].code);
+    end
+    expect_hit("code wider than FINE_W", 0, 1, 2, c, 4, 0, 3 & ((1 << FINE_W) - 1));
+    expect_hit("two conversions in one cycle", 0, 1, 3, c, 5, 0, 2 & ((1 << FINE_W) - 1));
+    expect_equal("fine hits", 12, u_fe.hits.size());
+  endtask
+
   // Frames for the model, built by hand
   function automatic tb_frame_t frame(int unsigned first, int unsigned second, longint c0);
     tb_frame_t f;
@@ -174,7 +290,7 @@ module tb_topenv
   endfunction
 
   function automatic tb_hit_t hit(int unsigned col, int unsigned row, int unsigned pixel, longint c,
-                                  int unsigned phase, int unsigned tot);
+                                  int unsigned phase, int unsigned tot, int unsigned code = 0);
     tb_hit_t h;
     h.col = col;
     h.row = row;
@@ -183,6 +299,7 @@ module tb_topenv
     h.phase = phase;
     h.tot = tot;
     h.cycle = 100 + 9 * longint'(c) + phase;
+    h.code = code;
     return h;
   endfunction
 
@@ -208,6 +325,11 @@ module tb_topenv
       foreach (exp[k].records[r]) ev.records.push_back(record_of(exp[k].records[r]));
       ev.record_count = ev.records.size();
       ev.header_cycle = exp[k].decode_cycle + 100;
+      ev.fine = 0;
+      ev.data_words = 0;
+      ev.fill_known = 0;
+      ev.tenth_known = 0;
+      ev.framer_known = 0;
       got.push_back(ev);
     end
   endfunction
@@ -344,6 +466,186 @@ module tb_topenv
     services[3].value = 6;
     board.check_replies(model.replies, services);
     expect_equal("scoreboard on a wrong reply", 1, board.failures);
+  endtask
+
+  // Where a synthetic event's header and the tenth word before it were filled
+  function automatic void place_header(ref tb_event_t got[$], input int k, input longint unsigned header_fill,
+                                       input longint unsigned tenth_fill = 0);
+    got[k].fill_known = 1'b1;
+    got[k].header_lane = 0;
+    got[k].header_port_cycle = header_fill + FRAME_LAST_BYTE + FILL_LEAD;
+    got[k].tenth_known = tenth_fill != 0;
+    got[k].tenth_lane = 0;
+    got[k].tenth_port_cycle = tenth_fill + FRAME_LAST_BYTE + FILL_LEAD;
+  endfunction
+
+  function automatic int unsigned fine_board_failures(exp_event_t exp[$], ref tb_event_t got[$]);
+    sgr_scoreboard board = new("topenv", seed);
+    board.count_only = 1;
+    board.check_events(exp, got, 0);
+    checks++;
+    return board.failures;
+  endfunction
+
+  // Fine codes in the model's records, and the fine flag of events around a
+  // CTRL write that sets bit 5. The write's continuation 3 is in the frame of
+  // crossing 420, decoded in cycle 3908, so the encoder sees bit 5 set from
+  // 3910 on. Events 0 and 1 are triggered in the frame decoded in 3728, event
+  // 2 in 3944 and event 3 in 4088.
+  task automatic test_model_fine();
+    sgr_ref_model model = new(4, 4, 12, 1, 511);
+    tb_event_t got[$];
+    longint unsigned rx[$];
+
+    model.reset(100);
+    for (int n = 0; n < 32; n++) model.add_frame(frame(16, 31, 4 * n));
+    model.add_frame(frame(20, 1, 128));
+    model.add_frame(frame(24, 0, 132));
+    model.add_frame(frame(25, 0, 136));
+    model.add_frame(frame(26, 6, 140));
+    model.add_frame(frame(27, 4, 144));
+
+    model.add_hit(hit(1, 2, 5, 300, 4, 3, 9));
+    model.add_hit(hit(1, 2, 6, 300, 4, 12, 2));
+    model.add_hit(hit(2, 3, 0, 324, 1, 2, 15));
+    model.add_hit(hit(0, 1, 9, 340, 7, 1, 6));
+    model.add_hit(hit(0, 1, 9, 340, 8, 1, 13));
+
+    model.add_frame(frame(3, 1, 400));
+    model.add_frame(frame(20, 2, 404));
+    model.add_frame(frame(24, 0, 408));
+    model.add_frame(frame(25, 0, 412));
+    model.add_frame(frame(26, 2, 416));
+    model.add_frame(frame(27, 0, 420));
+    model.add_frame(frame(1, 2, 424));
+    model.add_frame(frame(1, 3, 440));
+
+    model.compute(rx);
+    foreach (model.errors[n]) $fatal(1, "FAIL [topenv] model: %s", model.errors[n]);
+    expect_equal("fine: events", 4, model.events.size());
+    expect_equal("fine: CTRL bit 5 written", 1, model.regs[2][5]);
+    expect_equal("fine: writes known to event 0", 1, model.events[0].fine_write_cycle.size());
+    expect_equal("fine: write value", 1, model.events[0].fine_write_value[0]);
+    expect_equal("fine: write cycle", 3908, model.events[0].fine_write_cycle[0]);
+    expect_equal("fine: event 0 code of pixel 5", 9, model.events[0].records[0].rec.code[5]);
+    expect_equal("fine: event 0 code of pixel 6", 2, model.events[0].records[0].rec.code[6]);
+    expect_equal("fine: event 1 empty", 0, model.events[1].records.size());
+    expect_equal("fine: event 2 code", 15, model.events[2].records[0].rec.code[0]);
+    expect_equal("fine: second hit of a pixel in a crossing keeps the first code", 6,
+                 model.events[3].records[0].rec.code[9]);
+
+    // events 0 and 1 surely old, 2 and 3 surely new
+    as_received(model.events, got);
+    place_header(got, 0, 3800);
+    place_header(got, 1, 3810);
+    got[2].fine = 1;
+    place_header(got, 2, 3990, 3950);
+    got[3].fine = 1;
+    place_header(got, 3, 4200);
+    expect_equal("fine: flags within the bounds", 0, fine_board_failures(model.events, got));
+
+    // each bound alone: the header filled before the write reaches the
+    // encoder, the tenth word before the header filled after it, and a
+    // trigger decoded after it
+    got[0].fine = 1;
+    got[1].fine = 1;
+    expect_equal("fine: new flag on a header filled before the write", 1, fine_board_failures(model.events, got) != 0);
+    got[0].fine = 0;
+    got[1].fine = 0;
+    place_header(got, 0, 4000, 3920);
+    place_header(got, 1, 4010);
+    expect_equal("fine: old flag after the tenth word bound", 1, fine_board_failures(model.events, got) != 0);
+    place_header(got, 0, 4000);
+    got[2].fine = 0;
+    place_header(got, 2, 4030);
+    expect_equal("fine: old flag on a trigger decoded after the write", 1, fine_board_failures(model.events, got) != 0);
+
+    // a header that entered the framer before the write reached the encoder
+    // was taken before it, however late its frame
+    got[0].fine = 1;
+    got[1].fine = 1;
+    got[2].fine = 1;
+    expect_equal("fine: new flags with the header frames filled late", 0, fine_board_failures(model.events, got));
+    got[0].framer_known = 1;
+    got[0].framer_cycle = 3905;
+    expect_equal("fine: new flag on a header that entered the framer first", 1,
+                 fine_board_failures(model.events, got) != 0);
+    got[0].framer_cycle = 3911;
+    expect_equal("fine: new flag on a header that entered the framer after", 0,
+                 fine_board_failures(model.events, got));
+    got[0].framer_known = 0;
+    got[0].fine = 0;
+    got[1].fine = 0;
+
+    // events 0 and 1 open, so either flag fits them, but never back to the old one after the new
+    got[2].fine = 1;
+    expect_equal("fine: old flags while open", 0, fine_board_failures(model.events, got));
+    got[1].fine = 1;
+    expect_equal("fine: one change in the open window", 0, fine_board_failures(model.events, got));
+    got[0].fine = 1;
+    expect_equal("fine: new flags while open", 0, fine_board_failures(model.events, got));
+    got[1].fine = 0;
+    expect_equal("fine: back to the old flag", 1, fine_board_failures(model.events, got) != 0);
+
+    // the next header is taken only after the data words of the event
+    // before, so 200 of them push event 1 past the write
+    got[0].fine = 0;
+    got[1].fine = 0;
+    place_header(got, 1, 4100);
+    expect_equal("fine: open window before the data words", 0, fine_board_failures(model.events, got));
+    got[0].data_words = 200;
+    expect_equal("fine: take after the data words", 1, fine_board_failures(model.events, got) != 0);
+    got[0].data_words = 0;
+
+    // codes: a wrong one, those of two pixels swapped, a missing field read
+    // as zeros, and none compared without the flag
+    place_header(got, 0, 3800);
+    place_header(got, 1, 3810);
+    got[0].fine = 0;
+    got[1].fine = 0;
+    expect_equal("fine: clean again", 0, fine_board_failures(model.events, got));
+    got[2].records[0].code[0] = 14;
+    expect_equal("fine: wrong code", 1, fine_board_failures(model.events, got) != 0);
+    got[2].records[0].code[0] = 15;
+    place_header(got, 0, 4000);
+    place_header(got, 1, 4010);
+    got[0].fine = 1;
+    got[1].fine = 1;
+    got[0].records[0].code[5] = 2;
+    got[0].records[0].code[6] = 9;
+    expect_equal("fine: codes of two pixels swapped", 1, fine_board_failures(model.events, got) != 0);
+    got[0].records[0].code[5] = 0;
+    got[0].records[0].code[6] = 0;
+    expect_equal("fine: codes missing", 1, fine_board_failures(model.events, got) != 0);
+    got[0].fine = 0;
+    expect_equal("fine: codes not compared without the flag", 0, fine_board_failures(model.events, got));
+  endtask
+
+  // Event numbers keep their low 6 bits: 68 empty events in 17 frames of
+  // four triggers, each header received 60 cycles after its frame's decode
+  task automatic test_model_event_numbers();
+    sgr_ref_model model = new(4, 4, 12, 1, 511);
+    tb_event_t got[$];
+    longint unsigned rx[$];
+
+    model.reset(100);
+    for (int n = 0; n < 32; n++) model.add_frame(frame(16, 31, 4 * n));
+    for (int n = 0; n < 17; n++) begin
+      tb_frame_t trigger_frame = frame(15, n % 16, 600 + 4 * n);
+      model.add_frame(trigger_frame);
+      for (int position = 0; position < 4; position++) rx.push_back(trigger_frame.decode_cycle + 60 + position);
+    end
+    model.compute(rx);
+    foreach (model.errors[n]) $fatal(1, "FAIL [topenv] model: %s", model.errors[n]);
+    expect_equal("event numbers: events", 68, model.events.size());
+    expect_equal("event number 63", 63, model.events[63].event_num);
+    expect_equal("event number 64 wraps", 0, model.events[64].event_num);
+    expect_equal("event number 67", 3, model.events[67].event_num);
+
+    as_received(model.events, got);
+    expect_equal("event numbers: clean", 0, fine_board_failures(model.events, got));
+    got[64].event_num = 6'd32;
+    expect_equal("event numbers: bit 5 of a wrapped number", 1, fine_board_failures(model.events, got) != 0);
   endtask
 
   // Adds one pixel to event k, in the record of its region or a new one
@@ -586,7 +888,10 @@ module tb_topenv
     rst_n = 1'b0;
     inject = '0;
     test_fe();
+    test_fe_fine();
     test_model();
+    test_model_fine();
+    test_model_event_numbers();
     test_model_strobe();
     test_model_truncated();
     if (load_crossings != 0) test_load(load_crossings);

@@ -42,15 +42,15 @@ proofs therefore need `bitwuzla` and `btormc` on the path.
 |---|---|---|---|---|
 | decoder.prove | `sgr_cmd_decoder` | k-induction | 12 | smtbmc yices |
 | decoder.cover | `sgr_cmd_decoder` | cover | 180 | btormc |
-| region_buffer.prove | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63 | k-induction | 4 | smtbmc bitwuzla |
+| region_buffer.prove | `sgr_region_buffer`, BUFFER_DEPTH=4, MAX_LATENCY=63, FINE_W=4 | k-induction | 4 | smtbmc bitwuzla |
 | region_buffer.cover | as above | cover | 16 | smtbmc yices |
-| column.prove | `sgr_column`, REGION_ROWS=4, stand-in regions | k-induction | 16 | smtbmc bitwuzla |
+| column.prove | `sgr_column`, REGION_ROWS=4, FINE_W=4, stand-in regions | k-induction | 16 | smtbmc bitwuzla |
 | column.cover | as above | cover | 40 | smtbmc yices |
 | ttc.prove | `sgr_ttc`, MAX_LATENCY=63, every assertion but the trigger order ones and `a_drop_backlog` | k-induction | 4 | smtbmc bitwuzla |
 | ttc.order | as above, trigger order, group room and their invariants | k-induction | 4 | smtbmc bitwuzla |
 | ttc.bmc | `sgr_ttc`, MAX_LATENCY=63, every assertion, slots returned in order | bounded | 10 | abc bmc3 |
 | ttc.cover | as above | cover | 12 | smtbmc yices |
-| builder.prove | `sgr_event_builder`, REGION_COLS=4 | k-induction | 4 | smtbmc bitwuzla |
+| builder.prove | `sgr_event_builder`, REGION_COLS=4, FINE_W=2 | k-induction | 4 | smtbmc bitwuzla |
 | builder.cover | as above | cover | 16 | smtbmc yices |
 
 ## Properties
@@ -67,6 +67,7 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Region buffer | Every matched entry is read exactly once, in match order | region_buffer.prove | `a_grant_finds_entry`, `a_read_in_match_order`, `a_matched_until_read`, `a_list_counts_matched` | k-induction | 4 |
 | Region buffer | No entry lives past its expiry unless matched | region_buffer.prove | `a_expired_freed`, `a_entry_window` (harness) | k-induction | 4 |
 | Region buffer | At most one record per crossing | region_buffer.prove | `a_stamps_distinct`, `a_one_match_per_trigger`, `a_one_matched_entry_per_slot` | k-induction | 4 |
+| Region buffer | A stored record keeps its phases and fine codes, and its grant puts them on the record outputs two cycles later | region_buffer.prove | `a_watched_entry_kept`, `a_watched_entry_read`, `a_watched_record` (harness) | k-induction | 4 |
 | Trigger control | A slot is owned by at most one event | ttc.prove | `a_slots_in_use`, `a_owners_on_ring` (proof only) | k-induction | 4 |
 | Trigger control | A slot is never given out again before its release | ttc.prove | `a_slot_free_at_alloc`, `a_release_owned`, `a_no_alloc_in_clear` | k-induction | 4 |
 | Trigger control | Events leave the queue in trigger order | ttc.prove, ttc.order | `a_events_in_queue_order`, `a_triggers_in_order` | k-induction | 4 |
@@ -83,10 +84,12 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Column readout | Records leave in slot order | column.prove | `a_records_in_slot_order`, `a_push_in_read_window` | k-induction | 16 |
 | Column readout | Each gathered slot finishes within REGION_ROWS cycles with credit | column.prove | `a_slot_finishes` | k-induction | 16 |
 | Column readout | Every grant's record reaches the FIFO exactly 2 SEGMENTS + 2 cycles later, so records keep grant order without gaps | column.prove | `a_record_round_trip`, `a_record_after_grant` | k-induction | 16 |
+| Column readout | A record leaves with the fine codes its region gave it for the fired pixels, and zero codes for the others | column.prove | `a_record_fine` (harness) | k-induction | 16 |
 | Event builder | Events go out in queue order, header, records and end of one before the next | builder.prove | `a_item_sequence`, `a_slot_order` | k-induction | 4 |
 | Event builder | Each slot is released exactly once | builder.prove | `a_release_once`, `a_release_order`, `a_release_before_next`, `a_release_after_take` | k-induction | 4 |
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
 | Event builder | Progress within a bound once every column has passed the slot | builder.prove | `a_event_progress`, `a_progress_bound` (harness, 40 cycles) | k-induction | 4 |
+| Event builder | Every record reaches the encoder with its own fine codes | builder.prove | `a_group_fine`, `a_item_fifo_fine`, `a_item_fine` (harness) | k-induction | 4 |
 | Command decoder | No trigger while unlocked | decoder.prove | `a_frame_when_locked` | k-induction | 12 |
 | Command decoder | No trigger from a frame with a corrupted symbol | decoder.prove | `a_trigger_from_good_frame` | k-induction | 12 |
 | Command decoder | Lock after 32 good sync frames, and never after fewer | decoder.prove | `a_lock_after_sync_run`, `a_lock_needs_sync_frames` | k-induction | 12 |
@@ -179,7 +182,12 @@ the invariants we added for it, and each is itself proved.
   arbiter holds requests that their regions still raise and none it has
   granted, records in flight keep grant order within the passed and read
   slots, and the last grants of a slot drain before the next one is gathered.
-  The step needs 16 cycles, the length of the settling line and a little more.
+  For the fine codes, a stand-in region that holds a fetched or selected
+  record has latched the slot of the column stage that carries it
+  (`a_fetch_slot`, `a_select_slot`), and the record in the down stage and
+  every record the FIFO holds carry the codes of their own slot and row
+  (`a_down_codes`, `a_fifo_codes`). The step needs 16 cycles, the length of
+  the settling line and a little more.
 - Event builder: the slot pointers of the trigger control side, the builder
   and each column lie within the four slots in use, the count FIFO holds the
   sums of the count table from the next slot on, every column FIFO holds
@@ -210,12 +218,32 @@ except the decoder's cover task.
   L + D_EXP ahead of them, as the trigger control guarantees. An expiry may come
   early, so that expiries fall inside the depth. Grants come only while `o_req`
   is high, and the read slot moves on only after a trigger of that slot and
-  three quiet cycles with `o_req` low.
+  three quiet cycles with `o_req` low. Every fired pixel of a record has a
+  phase of 0 to 8 (`m_phase_range`), as the front end gives it. Phases and
+  fine codes are free otherwise, and a free input picks the one record whose
+  entry the harness watches until it is freed.
 - Column: the stand-in region (`sgr_formal_region.sv`) keeps a request up until
   its grant, answers a grant with a record two cycles later and drops the request
   after a grant until the read slot moves. Trigger items take consecutive slots
   from 0 after a clear. A clear lasts at least 24 cycles (the specification's
-  lasts 136 or more). Record payloads are zero.
+  lasts 136 or more). The stand-in latches `i_read_slot` at its grant and
+  builds the record from that slot and its row, which is a free constant that
+  the harness ties to the row (`m_region_row`). Pixel 0 always has phase code
+  0, and pixel `p` above it has phase code `(p + slot + 3 row) mod 16`, so it
+  fired when that is below 9. The fine code of every pixel is the low
+  `FINE_W` bits of `({slot, row} >> p) ^ p`, fired or not. For example, the
+  record of slot 5 from row 2 has pixels 0 and 5 to 13 fired, and pixels 3
+  and 15 carry nonzero codes into the column, which must read them as zero.
+  Each row bit and slot bit sets the code of one pixel, so a record that
+  leaves with the codes of another slot or row can fail `a_record_fine`. Two
+  records whose differing bits fall on pixels that did not fire look the same
+  and are not told apart. The proof runs at FINE_W=4 because the low bits of
+  the pixel index then give every pixel of a record its own code, so a swap
+  between two pixels is seen. At FINE_W=1, pixels 2 to 6 and 12 to 15 carried
+  only the parity of their index (rows stay below 4), and a swap between two
+  of the same parity went unseen. Run side by side on the same machine,
+  `column.prove` took 157 s at FINE_W=4 against 119 s at FINE_W=1.
+  ToT fields are zero, and the column testbench checks them.
 - Trigger control: crossings of nine cycles from a free starting count, so the
   32-bit wrap falls inside the depth, shortened by strobe errors as the
   specification allows. Frames at most one per frame period, three or four
@@ -237,7 +265,23 @@ except the decoder's cover task.
   order, at most four in flight. Each column reads its slots in order, puts
   exactly the counted records (0 to 3) into a two-entry FIFO and passes a slot
   when its records are all in. A clear lasts at least 24 cycles and restarts
-  the slots. Record payloads are zero.
+  the slots. The fine codes of each column head are free in every cycle
+  (`i_col_codes`, FINE_W=2), and the record carries a copy of them in its ToT
+  fields, so every record brings its own reference through the builder. The
+  rest of the payload is zero. `a_group_fine`, `a_item_fifo_fine` and
+  `a_item_fine` compare the codes of each record with its copy, so the solver
+  can give any two pixels of a record, and any two records in flight,
+  different codes. Before this the codes were row plus column plus pixel
+  index, modulo 4. Pixels 0 and 4 then always had equal codes, as did two
+  records whose row and column summed to the same value modulo 4, and a merge
+  that swaps the codes of pixels 0 and 4 passed the proof. We chose free codes
+  because no fixed function of two bits per pixel can tell 16 pixels apart,
+  and because they cost no run time, whereas a wider FINE_W widens every
+  FIFO entry in the proof. The copy is XORed with the old row plus column
+  plus pixel pattern, so a record whose row or column changes on the way
+  (by other than a multiple of four) still fails, as it did with the old
+  codes. A fault that moves a record's ToT fields and codes together is not
+  seen, since the reference travels in the record.
 
 A data event of the trigger control needs a selected crossing younger than V,
 which comes 33 crossings after the start, beyond the bounded depth, so
@@ -258,6 +302,29 @@ belongs to `ttc.prove`, where it breaks the invariant `a_queue_pointers`.
 `a_queue_no_overflow` and the queue's own `a_no_push_when_full` check the same
 condition on the two sides of the push port. Yosys merges them into one check,
 so the fault that pushes into a full queue is reported under the second name.
+With the invariants of the expiry age limit in the proof, two faults fail the
+induction on a stronger assertion than the one they were planted for. The
+fault that shows the newest queue entry fails `a_event_held` (without that
+assertion it fails `a_events_in_queue_order`), and the one that holds a
+trigger while a group waits fails `a_stage_cur`. Likewise, since the column
+proof carries the fine-code invariants, the fault that keeps the arbiter's
+winning request set fails the induction on `a_arbiter_busy` and
+`a_granted_rows` instead of `a_arbiter_candidate`. Its row names
+`a_granted_rows`, which that fault breaks directly.
+
+Eight faults cover the fine codes. The merge takes the first column's codes
+for a whole group or swaps the codes of pixels 0 and 4 at its output, the
+item FIFO drops the codes, the merged record reaches the item FIFO with its
+row plus one, the region record takes its codes from the entry instead of
+the output register, the buffer writes a new entry's codes at the read index
+or reads the record at the write index, and the column decode gives every
+pixel the code of pixel 0. The swap of pixels 0 and 4 passed the builder
+proof with the codes it used before (row plus column plus pixel, modulo 4).
+
+btormc does not say which cover it missed. When `decoder.cover` fails, sby
+lists all four covers as unreached and writes a trace for each one that was
+reached, so the script checks only that some cover was missed. The fault
+that never raises the lock loss leaves three traces.
 
 ## Known failures
 
@@ -268,32 +335,39 @@ each with its reason. `make formal` reports them and does not fail on them.
 
 | Task | Result | Kind | Depth | Time |
 |---|---|---|---|---|
-| decoder.prove | pass | k-induction | 12 | 2 s |
-| decoder.cover | all four covers reached | cover | 180 | 5 s |
-| region_buffer.prove | pass | k-induction | 4 | 10 s |
-| region_buffer.cover | all covers reached | cover | 16 | 4 s |
-| column.prove | pass | k-induction | 16 | 20 s |
-| column.cover | all covers reached | cover | 40 | 3 s |
-| ttc.prove | pass | k-induction | 4 | 57 s |
-| ttc.order | pass | k-induction | 4 | 163 s |
-| ttc.bmc | pass | bounded | 10 | 150 s |
-| ttc.cover | all covers reached | cover | 12 | 26 s |
-| builder.prove | pass | k-induction | 4 | 45 s |
-| builder.cover | all covers reached | cover | 16 | 4 s |
+| decoder.prove | pass | k-induction | 12 | 5 s |
+| decoder.cover | all four covers reached | cover | 180 | 48 s |
+| region_buffer.prove | pass | k-induction | 4 | 39 s |
+| region_buffer.cover | all covers reached | cover | 16 | 10 s |
+| column.prove | pass | k-induction | 16 | 361 s |
+| column.cover | all covers reached | cover | 40 | 29 s |
+| ttc.prove | pass | k-induction | 4 | 111 s |
+| ttc.order | pass | k-induction | 4 | 419 s |
+| ttc.bmc | pass | bounded | 10 | 370 s |
+| ttc.cover | all covers reached | cover | 12 | 115 s |
+| builder.prove | pass | k-induction | 4 | 132 s |
+| builder.cover | all covers reached | cover | 16 | 8 s |
 
 `run_formal.py --jobs 2`, which is what `make formal` runs, passed all
-twelve tasks in 234 s of wall time on the 8-core development machine while
-other jobs kept its load at about 10. The planted faults of `faults.tsv`
-(`run_formal.py --faults`) each made their proof fail on the named property,
-20 of 20, before the expiry age limit was added. Only `a_drop_backlog` of the
-trigger control is still bounded.
+twelve tasks on the design with fine time in 707 s of wall time on the 8-core
+development machine, which other jobs kept at a load of 10 to 25. The
+planted faults of `faults.tsv` (`run_formal.py --faults --jobs 2`) each made
+their proof fail on the named property, 26 of 26, the five fine-code faults
+included. Three proof faults fail in the base case (FAIL), the cover fault
+leaves a cover unreached (FAIL), and the other 22 fail in the induction step
+(UNKNOWN). Only `a_drop_backlog` of the trigger control is still bounded.
 
-The four `ttc` tasks were run again, alone, after the expiry age limit was
-added (`run_formal.py --jobs 2 ttc`, 207 s), and the times above are from that
-run. So were the twelve `ttc` faults (`run_formal.py --faults --jobs 2 ttc`),
-one of them new (the limit removed, caught by `a_expire_lag`), and all twelve
-fail on their named property. With the limit's invariants in the proof, two
-faults now fail the induction on a stronger assertion than before, so their
-rows name it: the fault that shows the newest queue entry fails
-`a_event_held` (without that assertion it fails `a_events_in_queue_order`),
-and the one that holds a trigger while a group waits fails `a_stage_cur`.
+The fine codes then entered the column proof, and only the column tasks were
+run again. `run_formal.py column` passed both (the times in the table, with
+the mutant run sharing the machine), where the proof without the code
+invariants had taken 63 s, and `run_formal.py --faults column` caught all
+three column faults, the new decode fault included. The other tasks and
+faults were not run again, so the wall time above predates that change.
+
+The builder harness then took free fine codes with a ToT copy, and only the
+builder tasks were run again. `run_formal.py builder.prove` took 69 s with
+the old codes and 69 s with the new ones, run one after the other on the
+same machine at a load of about 10. `run_formal.py --faults builder` caught
+all seven builder faults, the swap of pixels 0 and 4 and the row fault
+included, and with the old codes the swap was missed (the proof passed in
+68 s).
