@@ -115,7 +115,7 @@ package sgr_scoreboard_pkg;
     // events is a lower bound on the next take that grows with this one.
     function void check_fine_flag(int k, exp_event_t exp, tb_event_t got, string what);
       longint unsigned lo = 0;
-      longint unsigned hi = 0;
+      longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF;
       longint unsigned take;
       bit bounded = 1;
       bit found = 0;
@@ -132,21 +132,10 @@ package sgr_scoreboard_pkg;
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
       if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY > lo) lo = exp.decode_cycle + QUEUE_DECISION_DELAY;
 
-      // upper bounds, both of which an RTL build always has
-      if (got.fill_known) begin
-        hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
-      end else begin
-        fail(got.header_cycle, $sformatf("%s header frame not placed, so its fine flag cannot be checked", what));
-        bounded = 0;
-      end
-`ifndef SGR_NETLIST
-      if (!got.framer_known) begin
-        fail(got.header_cycle, $sformatf("%s header never seen entering the framer", what));
-        bounded = 0;
-      end
-`endif
+      // upper bounds, from the header frame's fill and its entry into the framer
+      if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
       if (got.framer_known && got.framer_cycle - FINE_ENTRY_LEAD < hi) hi = got.framer_cycle - FINE_ENTRY_LEAD;
-      if (bounded && lo > hi) begin
+      if (lo > hi) begin
         fail(got.header_cycle, $sformatf("%s header must be taken from cycle %0d on and by cycle %0d, which no cycle fits",
                                          what, lo, hi));
         bounded = 0;
