@@ -9,6 +9,9 @@ written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 (see Known issues).
 
 ```
+                                                                 i_disc, i_tdc_hit, i_tdc_code
+                                                                               |
+                                                                               v
  i_cmd_data --> command decoder --> trigger control --- matrix fan-out ---> 96 x 80 regions (4 x 4 pixels,
                      |                 ^    ^                                12-entry latency buffers)
                      v                 |    |                                    |            |
@@ -106,17 +109,19 @@ otherwise.
 | Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
 | Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test` (`top.empty_latency_96x80`) |
 | Rate point at 48 x 40 regions, one lane, 0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 74,655 of 74,658 hits (99.996%) and no trigger dropped, lost or incomplete. The 3 missing hits met a full region buffer and their event carries the overflow flag. Peak event queue 11, peak slots 12, lane payload use 72.1% | `make test` (`top.rate_48x40`) |
+| The same rate point with fine time on, `FINE_W` 4 | none, reported as measured | 76,690 of 76,707 hits (99.978%), no trigger dropped, lost or incomplete, and 5 events with the overflow flag, every event as the model predicts. Peak event queue 19, peak slots 20, lane payload use 88.5% | `make test` (`top.rate_48x40_fine`) |
 | Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits (99.990%), no trigger dropped, lost or incomplete, and the 3 missing hits flagged as overflow | `make test` (`top.rate_96x80`) |
 | Column burst at 96 x 80, one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,833 records as predicted, 34 events with the overflow flag and 10 dropped where the model allows a full slot table | `make test` (`top.column_burst_96x80`) |
 | Truncation at 48 x 40 | events past 1,024 records cut and flagged | 3 events, 2 cut at 1,024 records with the truncated flag and 1 whole at 1,024 | `make test` (`top.truncation_48x40`) |
 | Lost triggers, one lane overloaded with large events | every event, flag and counter as the model predicts | 4 x 4: 204 events, 74 dropped, 76 lost, lost flag on 7 events. 48 x 40: 81 events, 33 dropped, 119 lost, lost flag on 6 events | `make test` (`top.lost_triggers_4x4`, `top.lost_triggers_48x40`) |
 | Extra strobe at each of the eight offsets, a new edge in every cycle around it | every edge read once as the specification allows, `CNT_STROBE_ERRORS` exact | 144 of 144 window edges read once, each within one crossing of its own | `make test` (`top.extra_strobes_4x4`) |
-| Encoded size of a rate-test cluster record | at most 40 bits on average | 36.7 bits (38.7 with event padding) | `make test` (`encoder.smooth`) |
+| Encoded size of a rate-test cluster record | at most 40 bits on average | 36.5 bits (38.7 with event padding) | `make test` (`encoder.smooth`) |
+| Encoded size of a rate-test cluster record with fine time on | none, reported as measured | 46.4 bits at `FINE_W` 4, 38.9 at `FINE_W` 1 and 51.9 at `FINE_W` 6, without event padding | `make test` (`encoder.smooth`, `encoder.fine_narrow`, `encoder.fine_wide`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
-| Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (980 of 986) and 99.5% of branches (807 of 811) over the 137 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 103 of 103 | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. Each of 21 planted faults fails its proof | `make formal` |
-| Mutants | every one killed, at most two waived | 28 of 30 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (997 of 1,003) and 99.5% of branches (814 of 818) over the 163 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
+| Cover points of the test plan | every one hit | 112 of 112 | `make coverage` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. Each of the 29 planted faults of `dv/formal/faults.tsv` fails its proof (`scripts/run_formal.py --faults`) | `make formal` |
+| Mutants | every one killed, at most two waived | 37 of 39 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,186 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
@@ -127,25 +132,28 @@ otherwise.
 
 CI must pass within 120 minutes on a two-core machine, and we aim at half an
 hour. We ran `.ci/run` on a clean clone with an empty `HOME`, pinned to two
-cores of the 8-core machine with `taskset`, while layout, synthesis and other
-simulations ran on the machine. That run stopped in `make coverage`, on a
-check that `scripts/coverage.py` then had wrong for the thin trigger-control
-top. With the fixed script, `make coverage formal mutants` ran again in the
-same clone the same way, so the table joins the two parts.
+cores of the 8-core machine with `taskset`, while layouts ran on the other
+six. Its `make test` passed 169 runs and failed the two self-test runs of the
+front-end model, reference model and scoreboard (`topenv.*`), whose synthetic
+streams give no header fill cycle, which a scoreboard check then required.
+The next commit takes that check back, and both runs then passed in the same
+clone, where `make coverage` ran next. `make formal` and `make mutants` ran
+in a second clean clone of that commit, pinned to two other cores.
 
 | Target | Wall time on two cores (min) |
 |---|---:|
-| `make lint` | 2.4 |
-| `make elab` | 1.1 |
-| `make test` | 49.5 |
-| `make coverage` | 0.0 |
-| `make formal` | 3.9 |
-| `make mutants` | 6.2 |
-| Total | 63.1 |
+| `make lint` | 3.8 |
+| `make elab` | 4.5 |
+| `make test` | 101.0 |
+| `make coverage` | 0.1 |
+| `make formal` | 7.6 |
+| `make mutants` | 12.7 |
+| Total | 129.7 |
 
-`make test` is bound by the CPU, not by one long run. Its 143 runs keep both
-cores busy, and the largest items are the 96 x 80 runs and build and the
-48 x 40 rate point.
+`make test` is bound by the CPU, not by one long run. Its 173 runs keep both
+cores busy, and the largest items are the 96 x 80 build and runs, the two
+48 x 40 rate runs (645 s and 749 s) and the 96 x 4 and 4 x 80 builds of the
+pairwise corners.
 
 ### Synthesis
 
@@ -208,33 +216,41 @@ flow's step times.
 | Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Result |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | region (macro, routed up to M5, `FINE_W` 4) | 18,308 | 2,550 | 472.6 | 13.3 | 750.6 | 3.8 | 0 | 130 | pass |
-| event_builder (16 columns) | 14,650 | 1,786 | 662.6 | 11.5 | 904.8 | 3.0 | 0 | 119 | pass |
+| event_builder (16 columns, `FINE_W` 4) | 18,999 | 2,262 | 726.5 | 12.5 | 945.0 | 5.2 | 0 | 133 | pass |
 | timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
 | inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
 | column_arbiter (80 rows) | 1,161 | 133 | 957.6 | 39.9 | 1,039.1 | 18.5 | 0 | 12 | pass |
 | column_tally (80 rows) | 971 | 132 | 1,277.5 | 66.0 | 1,642.5 | 36.3 | 0 | 8 | pass |
 | cmd_decoder | 1,554 | 202 | 1,265.6 | 14.6 | 1,641.2 | 7.8 | 0 | 14 | pass |
-| config (full size) | 3,897 | 498 | 1,210.5 | 17.5 | 1,614.3 | 9.5 | 0 | 26 | pass |
-| hit_encoder | 11,002 | 1,413 | 928.3 | 23.8 | 1,031.9 | 5.2 | 0 | 51 | pass |
+| config (full size) | 3,888 | 497 | 1,214.8 | 15.4 | 1,623.5 | 10.9 | 0 | 21 | pass |
+| hit_encoder (`FINE_W` 4) | 13,947 | 1,773 | 904.5 | 27.3 | 1,016.4 | 9.0 | 0 | 88 | pass |
 | framer (4 lanes) | 11,482 | 1,675 | 915.2 | 22.8 | 1,001.5 | 8.6 | 0 | 77 | pass |
 | ttc_control | 1,307 | 146 | 663.9 | 18.5 | 913.2 | 9.8 | 0 | 4 | pass |
 | ttc_intake | 3,194 | 383 | 832.5 | 19.1 | 982.8 | 8.1 | 0 | 7 | pass |
 | ttc_table | 3,472 | 470 | 695.5 | 26.8 | 923.7 | 13.8 | 0 | 19 | pass |
 | ttc_events | 20,958 | 2,882 | 780.5 | 61.0 | 1,397.1 | 27.5 | 0 | 46 | pass |
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
-| slice (4 x 8 regions, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
+| slice (4 x 8 regions, `FINE_W` 4, stopped in clock-tree synthesis) | 117,225 | | | -26.1 | | | | | not finished |
+| slice (4 x 8 regions, RTL before fine time, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
-Every row ran with the present SDC. The region row is from the RTL with fine time, laid out on the loaded machine. The event builder, hit encoder and slice rows are from the RTL before fine time, and have not run with it. The timing and inject rows come from an earlier
-state whose RTL of those units is the same as now, and the other rows were
-run on the RTL of this state. For the slice and the maps unit
-the slack columns give the worst of both corners at the stage reached. The
-flow writes both timing models of the region macro from one two-corner
-session, and its BC model then gives the region outputs slow-corner delays
-(about 310 ps from the clock pin instead of 160 ps). `make pnr` therefore
-rewrites that model from a session that loads the fast corner alone. With
-the corrected model the slice's hold slack at BC after global routing is
--3.3 ps, where the flow's own model showed +13.3 ps. The slice and the
-unfinished trigger control units are in Known issues.
+Every row ran with the present SDC. The region, event builder, hit encoder,
+config and fine-time slice rows ran on the RTL of this state with `FINE_W` 4,
+beside other layouts and simulations on the 8-core machine. Their RTL differs
+from the present files only in comments and simulation assertions (the region
+header comment, the encoder's `a_item_hold`) and in the top's elaboration
+check of `FINE_W`. The timing and inject rows come from an earlier state whose
+RTL of those units is the same as now, and the other rows ran on the RTL
+before fine time. Their files are unchanged, except the framer's, where one
+line adds the new CTRL bit to the fields it leaves unused. With fine codes the
+region macro is 72.5 um square, so the slice die grew to 408 x 706 um, and the
+event builder's 16 columns bring 4,335 pins, so its die is sized by a core
+utilization of 15%. For the slices and the maps unit the slack columns give
+the worst of both corners at the stage reached. The flow writes both timing
+models of the region macro from one two-corner session, and its BC model then
+gives the region outputs slow-corner delays (about 310 ps from the clock pin
+instead of 160 ps). `make pnr` therefore rewrites that model from a session
+that loads the fast corner alone. The slices and the unfinished trigger
+control unit are in Known issues.
 
 ### Parameter sweep
 
@@ -267,7 +283,7 @@ corners at 96 x 4 and 4 x 80 (`sweep_exact_96x4_d4_1lane_m63`,
 of them lose triggers (62, 19 and 10 events carry the lost flag). The thirteen
 96 x 80 exact-hit runs at the restored rates have not run.
 
-On the RTL of this state, `make sweep SWEEP=_4x4_` passes its 24 runs with
+On the RTL before fine time, `make sweep SWEEP=_4x4_` passed its 24 runs with
 an empty-event latency of 29 cycles at every phase and position.
 `make sweep SWEEP='_(96x4|4x80)_'` was stopped after 14 of its 40 runs to
 leave the machine to CI, and those 14 passed: the exact-hit and empty-latency
@@ -276,17 +292,26 @@ lanes at both depths, and with four lanes at depth 16, each with an
 empty-event latency of 32 cycles at every phase and position. The one-lane
 build failed once with a bus error inside Verilator while the machine was
 loaded, and built and passed when run again on its own. The other corners at
-96 x 4 and 4 x 80, and those at 96 x 80, have not run on this state.
+96 x 4 and 4 x 80, and those at 96 x 80, did not run on that state.
+
+`make sweep` has not run on the RTL with fine time. Its runs that are also
+pairwise corners of `make test`, `FINE_W` 1 and 6 among them, passed there
+(see CI time), and the other sweep corners, among them the fine-time exact-hit
+runs at 96 x 80, have not run.
 
 ## What was run
 
 These figures come from an older state or were not measured:
 
-- The event builder, timing and inject layout rows are from an earlier
-  state, whose RTL of those units is unchanged.
-- The CI time on two cores was taken in two parts, as described above.
-- `make sweep` ran its 4 x 4 corners and 14 runs at 96 x 4 on this state
-  (see Parameter sweep).
+- The timing and inject layout rows are from an earlier state, and the
+  column arbiter and tally, decoder, framer and trigger-control rows from the
+  RTL before fine time, whose files of those units are unchanged but for one
+  framer line (see Layout).
+- The CI time on two cores joins a `.ci/run` whose `make test` failed two
+  self-test runs, fixed since, with `make coverage`, `make formal` and
+  `make mutants` run after it (see CI time).
+- `make sweep` has not run on the RTL with fine time. Its 4 x 4 corners and
+  14 runs at 96 x 4 ran on the RTL before it (see Parameter sweep).
 - `make pnr` did not finish the slice and the trigger control's maps unit
   (see Known issues).
 
@@ -295,27 +320,32 @@ These figures come from an older state or were not measured:
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. The 4 x 8 slice has not finished in four runs, and its best
-  figures are those of the second run after global routing: 85,951 cells, a
-  worst setup slack of +281.8 ps and a worst hold slack of -3.3 ps at BC (a
-  region's `o_req` into the column's request register). Left to the macro
-  placer on a die sized by utilization, the first run packed the regions 4 um
-  apart in clusters, global routing overflowed beside one of them, and the
-  column's row select spread over a millimetre of buffered wire, so that run
-  was stopped in global routing. The regions are now placed as one stack per
-  column (`syn/pnr/slice/region_place.tcl`). The second run, on that
-  floorplan, saw the old BC model of the region in its hold repair, and its
-  detailed routing ran out of memory at 18.2 GB, 60% through its first pass,
-  while another layout shared the 23 GB machine. The third run, with the
-  corrected BC model and hold repair to a 10 ps margin
-  (`HOLD_SLACK_MARGIN` in `syn/pnr/slice/config.mk`), repaired 1,727 hold
-  endpoints with 2,535 buffers in clock-tree synthesis about 100 minutes
-  after it started, and was lost in detailed routing when the machine
-  restarted. The fourth lost its region macro to the memory killer while the
-  regression ran beside it, and was then stopped before the slice began. Clock-tree synthesis leaves the macros' clock
-  pins about 500 ps ahead of the column flops, and the hold buffers make up
-  for it. Detailed routing needs about 19 GB, so the slice must have the
-  23 GB machine to itself, and no run has yet reached its end.
+  a release. The 4 x 8 slice has not finished in six runs, four on the RTL
+  before fine time and two with it. On this RTL, with the 72.5 um region
+  macro of `FINE_W` 4 on a 408 x 706 um die, detailed placement gave 117,225
+  cells and a worst setup slack of +502.0 ps. Clock-tree synthesis then left
+  the macros' clock pins well ahead of the column flops, as before, and found
+  5,655 hold endpoints down to -401.0 ps (a region output into the column's
+  `down_record_r`). Hold repair stopped at the flow's buffer limit after
+  23,803 buffers with -26.1 ps left on the regions' `i_tdc_code` inputs, so
+  the run ended there. A second clock-tree synthesis from the same placement
+  balanced the macros' clock pins with the flops instead
+  (`-no_insertion_delay`), and then found 5,704 hold endpoints down to
+  -734.6 ps on the regions' `i_tdc_hit` inputs, so it was stopped and that
+  setting was not kept. The region macro's own clock tree is the difference
+  between the two, and the slice's port timing and the macro's timing model
+  must account for it before the slice can close. On the RTL before fine time the best figures are those of the
+  second run after global routing: 85,951 cells, a worst setup slack of
+  +281.8 ps and a worst hold slack of -3.3 ps at BC (a region's `o_req` into
+  the column's request register). Left to the macro placer on a die sized by
+  utilization, the first run packed the regions 4 um apart in clusters,
+  global routing overflowed beside one of them, and the column's row select
+  spread over a millimetre of buffered wire, so the regions are now placed as
+  one stack per column (`syn/pnr/slice/region_place.tcl`). The second run's
+  detailed routing ran out of memory at 18.2 GB beside another layout, the
+  third was lost in detailed routing when the machine restarted, and the
+  fourth lost its region macro to the memory killer. Detailed routing needs
+  about 19 GB, so the slice must have the 23 GB machine to itself.
 - The trigger control's maps unit has not finished layout. After global
   routing its worst setup slack was +41.6 ps and its worst hold slack
   +47.2 ps.
@@ -323,8 +353,10 @@ None of these is a missing feature, a hang or a known data corruption.
   every column as a stub, so at 48 x 40 and 96 x 80 Verilator does not look
   for a combinational path that runs through a column. The small builds of
   `make lint` are checked flat.
-- CI takes about 63 minutes on two cores (see CI time), within its 120
-  minutes but twice the half hour that it aims at.
+- CI took 130 minutes on two cores of the development machine while layouts
+  ran on its other six (see CI time), over its limit of 120 minutes and four
+  times the half hour that it aims at. The state before fine time took 63
+  minutes measured the same way, with 143 runs in `make test`.
 - `a_drop_backlog` is the trigger control's only assertion proved just to a
   depth of 10 cycles (`ttc.bmc`), within which it cannot fail. Its induction
   would need invariants on the length of a clear, on `V` and on the age bits
@@ -398,3 +430,27 @@ None of these is a missing feature, a hang or a known data corruption.
 - In the long runs most of the simulation time goes to the region and
   column logic, and 15% to sampling the signals of the regions' concurrent
   assertions (a profile of `top.rate_48x40`).
+- At `FINE_W` 0 the build stops with the range errors of `sgr_top` and
+  `sgr_column`, and also with Verilator errors on zero-width casts and part
+  selects in the encoder, matrix, column and testbench. The refused runs
+  `top.fine0_refused_4x4` and `column.fine0_refused` accept the range errors
+  alone, so they fail and are listed in `dv/known_failures`. `FINE_W` 7 is
+  refused with the range errors alone (`top.fine7_refused_4x4`,
+  `column.fine7_refused`).
+- The top-level scoreboard accepts an event's fine flag if CTRL bit 5 had
+  that value in some cycle in which the encoder may have taken its header,
+  and in the `fine_switch` runs the specification's bounds leave at least
+  15 such cycles. A hit encoder that read bit 5 one cycle late therefore
+  passed both `fine_switch` runs, tried on a copy. The encoder's unit runs
+  (`encoder.backpressure`, `encoder.fine_wide`) and its assertion
+  `a_header_flag` caught that fault.
+- `sgr_builder_merge` has no assertion that the fine codes of pixels that did
+  not fire are zero. The column zeroes them, and the column proof checks that
+  (`a_record_fine`), but the builder proof drives free codes on every pixel.
+- The builder proof carries its reference fine codes in the records' ToT
+  fields, so a fault that moves the ToT and the codes of a record together is
+  not seen, and it runs at `FINE_W` 2. In the column proof the stand-in
+  regions derive their codes from the slot and row, so two records that
+  differ only in pixels that did not fire look the same.
+- `top.fine_mask_4x4` needs the cycle `d + 9` of its mask load to fall after
+  phase 0 of its crossing. It runs with `d + 9` at phases 1 and 8 only.
