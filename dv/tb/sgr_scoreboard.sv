@@ -117,7 +117,6 @@ package sgr_scoreboard_pkg;
       longint unsigned lo = 0;
       longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF;
       longint unsigned take;
-      bit bounded = 1;
       bit found = 0;
       bit other = 0;
       fine_event = got.fine;
@@ -138,12 +137,11 @@ package sgr_scoreboard_pkg;
       if (lo > hi) begin
         fail(got.header_cycle, $sformatf("%s header must be taken from cycle %0d on and by cycle %0d, which no cycle fits",
                                          what, lo, hi));
-        bounded = 0;
       end
 
       // candidates: lo itself and every cycle in which a write reaches the encoder
       take = lo;
-      if (bounded) begin
+      if (lo <= hi) begin
         if (fine_in_force(exp, take) == got.fine) found = 1;
         else other = 1;
         foreach (exp.fine_write_cycle[n]) begin

@@ -39,7 +39,7 @@ always @(posedge clk) begin
   cover_tdc_hit_without_disc = 1'b0;
   if (u_fe.hits.size() < cover_hits_seen) cover_hits_seen = 0;
   for (int n = int'(cover_hits_seen); n < u_fe.hits.size(); n++) begin
-    index = 16 * (u_fe.hits[n].col * REGION_ROWS + u_fe.hits[n].row) + u_fe.hits[n].pixel;
+    index = u_fe.pixel_index(u_fe.hits[n].col, u_fe.hits[n].row, u_fe.hits[n].pixel);
     cover_tdc_hit = 1'b1;
     if (!disc[index] && !cover_disc_r[index]) cover_tdc_hit_without_disc = 1'b1;
   end
