@@ -120,7 +120,7 @@ Port           In reset, and in the first cycle after it
 i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 2`` starts crossing 0.
 i_cmd_*        Ignored in reset and before crossing 0. The decoder starts unlocked.
 i_disc         Ignored in reset and up to the end of crossing 0, which is never recorded.
-               It only sets the ToT of hits, from the hit's own cycle on.
+               It only sets the ToT of hits (see Hit timing).
 i_tdc_*        Ignored in reset and up to the first cycle of crossing 1. A conversion in
                that cycle is a hit of crossing 0 and is never recorded. The first hit
                that can be recorded has its conversion in the second cycle of crossing 1
@@ -154,11 +154,15 @@ nothing else, so it does not end the ToT count of the pixel's earlier hit.
 The time over threshold (ToT) of a hit is the number of phase-0 cycles from
 ``e`` to the end of the discriminator pulse in which ``i_disc[p]`` is high,
 saturating at 15. The pulse is the run of high cycles of ``i_disc[p]`` that
-contains cycle ``e``, so a hit whose discriminator is low in cycle ``e`` has
-ToT 0. A pulse of exactly ``9 T`` cycles from ``e`` therefore has ToT ``T``
-whatever its starting phase, and a pulse shorter than nine cycles has ToT 0 or
-1. A later hit of the same pixel ends the count, and phase-0 cycles from its
-own ``e`` on belong to the later hit. The ToT never goes past 15, however long
+contains cycle ``e`` or, when ``i_disc[p]`` is low in cycle ``e``, the run
+that starts in cycle ``e + 1``. The second case is the TDC's own: an edge
+inside the synchronizer's setup window stops the TDC at once but reaches the
+synchronized discriminator a cycle late, and its ToT must not be lost. A hit
+whose discriminator is low in both cycles ``e`` and ``e + 1`` has ToT 0. A
+pulse of exactly ``9 T`` cycles that starts in cycle ``e`` or ``e + 1``
+therefore has ToT ``T`` whatever its starting phase, and a pulse shorter than
+nine cycles has ToT 0 or 1. A later hit of the same pixel ends the count,
+and phase-0 cycles from its own ``e`` on belong to the later hit. The ToT never goes past 15, however long
 the pulse.
 
 For example, take a crossing whose phase 0 is cycle 90. A pulse of
@@ -167,8 +171,11 @@ of the next crossing. The hit is dated to cycle 98, so it belongs to the
 crossing of cycle 90 with phase 8, and its ToT counts the phase-0 cycles 99,
 108, 117 and 126, which gives 4. With a second conversion in cycle 100, that
 one is a hit of the next crossing with phase 0 and ToT 4, and the first hit
-has ToT 0. A conversion in cycle 95 with ``i_disc[p]`` low in cycle 94 is a
-hit with phase 4 and ToT 0.
+has ToT 0. A conversion in cycle 95 with ``i_disc[p]`` low in cycles 94 and
+95 is a hit with phase 4 and ToT 0. With ``i_disc[p]`` low in cycle 94 and
+high in cycles 95 to 112 the same hit counts the phase-0 cycles 99 and 108,
+which gives ToT 2. If the next crossing's hit of that pixel is dated to cycle
+99 instead, the pulse belongs to that later hit and the first keeps ToT 0.
 
 A pixel whose mask bit is set ignores conversions and makes no hits. The mask
 does not stop the ToT count of a hit made before it was loaded. Changing a
