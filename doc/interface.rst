@@ -74,6 +74,9 @@ MAX_LATENCY     511     63 to 511   Largest trigger latency the block accepts
 FINE_W          4       1 to 6      Bits of each pixel's fine time code
 =============== ======= =========== ================================================
 
+No register reports the build's parameters, so the receiver of a chip must be
+configured with its ``FINE_W`` to decode events that carry fine codes.
+
 Regions are addressed by column ``0 .. REGION_COLS-1`` and row
 ``0 .. REGION_ROWS-1``. A pixel inside a region has a row ``r`` and a column
 ``k``, each 0 to 3, and the in-region index ``p = 4 r + k``.

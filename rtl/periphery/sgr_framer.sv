@@ -222,7 +222,7 @@ module sgr_framer
 
   assign o_lane_data = lane_data_r;
 
-  // Other CTRL fields belong to injection and self-trigger
+  // CTRL fields of the encoder, injection and self-trigger
   logic unused_ctrl;
   assign unused_ctrl = ^{i_ctrl.reserved, i_ctrl.fine_enable, i_ctrl.selftrig_enable, i_ctrl.autotrig_enable};
 
