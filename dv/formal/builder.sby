@@ -1,4 +1,4 @@
-# Event builder, REGION_COLS=4
+# Event builder, REGION_COLS=4, FINE_W=4
 [tasks]
 prove
 cover

@@ -1,13 +1,13 @@
 // Proof harness of the event builder. The environment issues data triggers,
 // their column counts, the queued events and the column readouts that the
-// counts promise. The fine codes of each column head are free, and its ToT
-// fields carry a copy of them, so every record brings its own reference
-// through the builder. The rest of the payload is zero.
+// counts promise. The row, payload and fine codes of each column head are
+// free, and one record, picked freely as it leaves its column, is watched
+// to the encoder port.
 module sgr_formal_builder
   import sgr_pkg::*;
 #(
     parameter int unsigned REGION_COLS = 4,
-    parameter int unsigned FINE_W      = 2
+    parameter int unsigned FINE_W      = 4
 ) (
     input logic                                                          i_clk,
     input logic                                                          i_rst_n,
@@ -21,8 +21,10 @@ module sgr_formal_builder
     input logic         [REGION_COLS-1:0]                                i_col_make,
     input logic         [REGION_COLS-1:0]                                i_col_advance,
     input logic         [REGION_COLS-1:0][        ROW_W-1:0]             i_col_row,
+    input region_record_t [REGION_COLS-1:0]                              i_col_data,
     input logic         [REGION_COLS-1:0][REGION_PIXELS-1:0][FINE_W-1:0] i_col_codes,
-    input logic                                                          i_item_ready
+    input logic                                                          i_item_ready,
+    input logic                                                          i_watch
 );
 
   // Triggers in flight are limited to the four the count table holds
@@ -56,7 +58,6 @@ module sgr_formal_builder
   slot_t [REGION_COLS-1:0] col_next_slot;
   logic [REGION_COLS-1:0] col_ready;
   fine_t [REGION_COLS-1:0] col_fine;
-  fine_t [REGION_COLS-1:0] col_position;
   logic item_valid;
   enc_item_t item;
   fine_t item_fine;
@@ -68,41 +69,16 @@ module sgr_formal_builder
 
   assign count_valid = i_count && !i_clear && count_ptr_r != trigger_ptr_r;
 
-  // The ToT copy is XORed with row + column + pixel, so that a record whose
-  // row or column changes on the way fails the code checks too
-  function automatic fine_t position_codes(input col_record_t record);
-    fine_t codes;
-    for (int p = 0; p < REGION_PIXELS; p++) begin
-      codes[p] = FINE_W'(record.row + record.col + ROW_W'(p));
-    end
-    return codes;
-  endfunction
-
-  // Reference codes of a record, from its ToT copy
-  function automatic fine_t codes_of(input col_record_t record);
-    fine_t codes;
-    fine_t position;
-    position = position_codes(record);
-    for (int p = 0; p < REGION_PIXELS; p++) begin
-      codes[p] = record.data.tot[p][FINE_W-1:0] ^ position[p];
-    end
-    return codes;
-  endfunction
-
   always_comb begin
     for (int x = 0; x < REGION_COLS; x++) begin
       col_count[x] = COL_COUNT_W'(count_table_r[count_ptr_r[1:0]][x]);
       col_valid[x] = col_fill_r[x] != '0;
       col_next_valid[x] = col_fill_r[x] == 2'(COLUMN_FIFO);
       col_next_slot[x] = col_slots_r[x][1];
-      col_record[x] = '0;
-      col_record[x].row = i_col_row[x];
       col_record[x].slot = col_slots_r[x][0];
       col_record[x].col = COL_W'(x);
-      col_position[x] = position_codes(col_record[x]);
-      for (int p = 0; p < REGION_PIXELS; p++) begin
-        col_record[x].data.tot[p] = TOT_W'(i_col_codes[x][p] ^ col_position[x][p]);
-      end
+      col_record[x].row = i_col_row[x];
+      col_record[x].data = i_col_data[x];
       col_fine[x] = i_col_codes[x];
     end
   end
@@ -376,45 +352,114 @@ module sgr_formal_builder
           || entry.slot == current[SLOT_W-1:0]);
   end
 
-  // Fine codes stay with their record in the group FIFO, the item FIFO and
-  // at the output
-  for (genvar k = 0; k < 2; k++) begin : g_fine_check
-    localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
-    logic [$bits(col_record_t)+FINE_BITS-1:0] group_stored;
-    logic [$bits(enc_item_t)+FINE_BITS-1:0] item_stored;
-    col_record_t group_record;
-    fine_t group_codes;
-    fine_t group_expected;
-    enc_item_t stored_item;
-    fine_t item_codes;
-    fine_t item_expected;
+  // Watched record. A record leaves its column in the cycle of its pop,
+  // which the group FIFO takes unless a clear drains the columns, and it
+  // must reach the encoder whole, with its fine codes. The harness counts
+  // at most 12 records an event, so none is cut by truncation.
+  localparam logic [1:0] WATCH_NONE = 2'd0;
+  localparam logic [1:0] WATCH_GROUP = 2'd1;
+  localparam logic [1:0] WATCH_ITEM = 2'd2;
+  localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
 
-    assign group_stored = u_builder.u_merge.g_group[0].u_fifo.mem_r[
-        1'(u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r + 1'(k))];
-    assign group_record = group_stored[$bits(group_stored)-1:FINE_BITS];
-    assign group_codes = group_stored[FINE_BITS-1:0];
-    assign group_expected = codes_of(group_record);
-    assign item_stored = u_builder.u_item_fifo.mem_r[1'(u_builder.u_item_fifo.rd_ptr_r+1'(k))];
-    assign stored_item = item_stored[$bits(item_stored)-1:FINE_BITS];
-    assign item_codes = item_stored[FINE_BITS-1:0];
-    assign item_expected = codes_of(stored_item.record);
+  logic [REGION_COLS-1:0] col_pop;
+  logic clear_last_r;
+  logic watch_take;
+  col_record_t watch_pick;
+  fine_t watch_pick_fine;
+  logic [1:0] watch_state_r;
+  logic watch_ahead_r;
+  col_record_t watch_record_r;
+  fine_t watch_fine_r;
+  logic group_pop;
+  logic item_pop;
+  logic [$bits(col_record_t)+FINE_BITS-1:0] group_watched;
+  logic [$bits(enc_item_t)+FINE_BITS-1:0] item_watched;
+  col_record_t group_record;
+  fine_t group_codes;
+  enc_item_t stored_item;
+  fine_t item_codes;
 
-    a_group_fine :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
-          || group_codes == group_expected);
-    a_item_fifo_fine :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(k) >= 32'(u_builder.u_item_fifo.count_r) || stored_item.kind != ENC_RECORD
-          || item_codes == item_expected);
+  assign col_pop = col_valid & col_ready;
+  assign watch_take = i_watch && col_pop != '0 && !i_clear && !clear_last_r;
+  assign group_pop = u_builder.u_merge.group_pop[0];
+  assign item_pop = item_valid && i_item_ready;
+
+  always_comb begin
+    watch_pick = '0;
+    watch_pick_fine = '0;
+    for (int x = REGION_COLS - 1; x >= 0; x--) begin
+      if (col_pop[x]) begin
+        watch_pick = col_record[x];
+        watch_pick_fine = col_fine[x];
+      end
+    end
   end
 
-  fine_t item_fine_expected;
-  assign item_fine_expected = codes_of(item.record);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_last_r  <= 1'b0;
+      watch_state_r <= WATCH_NONE;
+    end else begin
+      clear_last_r <= i_clear;
+      case (watch_state_r)
+        WATCH_NONE: begin
+          if (watch_take) begin
+            watch_state_r  <= WATCH_GROUP;
+            watch_ahead_r  <= 1'(u_builder.u_merge.g_group[0].fifo_count - 2'(group_pop));
+            watch_record_r <= watch_pick;
+            watch_fine_r   <= watch_pick_fine;
+          end
+        end
+        WATCH_GROUP: begin
+          if (i_clear) begin
+            watch_state_r <= WATCH_NONE;
+          end else if (group_pop) begin
+            if (watch_ahead_r) begin
+              watch_ahead_r <= 1'b0;
+            end else begin
+              watch_state_r <= WATCH_ITEM;
+              watch_ahead_r <= 1'(u_builder.u_item_fifo.count_r - 2'(item_pop));
+            end
+          end
+        end
+        WATCH_ITEM: begin
+          if (item_pop) begin
+            if (watch_ahead_r) begin
+              watch_ahead_r <= 1'b0;
+            end else begin
+              watch_state_r <= WATCH_NONE;
+            end
+          end
+        end
+        default: watch_state_r <= WATCH_NONE;
+      endcase
+    end
+  end
 
-  a_item_fine :
+  assign group_watched = u_builder.u_merge.g_group[0].u_fifo.mem_r[
+      1'(u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r + watch_ahead_r)];
+  assign {group_record, group_codes} = group_watched;
+  assign item_watched = u_builder.u_item_fifo.mem_r[1'(u_builder.u_item_fifo.rd_ptr_r + watch_ahead_r)];
+  assign {stored_item, item_codes} = item_watched;
+
+  a_group_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(item_valid && item.kind == ENC_RECORD) || item_fine == item_fine_expected);
+    watch_state_r != WATCH_GROUP || (2'(watch_ahead_r) < u_builder.u_merge.g_group[0].fifo_count
+        && group_record == watch_record_r && group_codes == watch_fine_r));
+  a_item_fifo_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_state_r != WATCH_ITEM || (2'(watch_ahead_r) < u_builder.u_item_fifo.count_r
+        && stored_item.kind == ENC_RECORD && stored_item.record == watch_record_r
+        && item_codes == watch_fine_r));
+  a_item_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(watch_state_r == WATCH_ITEM && !watch_ahead_r) || (item_valid && item.kind == ENC_RECORD
+        && item.record == watch_record_r && item_fine == watch_fine_r));
+
+  c_watched_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_state_r == WATCH_ITEM && !watch_ahead_r && item_pop && item.record.col != '0
+        && item.record.data.tot != '0 && item_fine != '0);
 
   a_quiet_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

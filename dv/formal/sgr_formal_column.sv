@@ -13,7 +13,8 @@ module sgr_formal_column
     input logic         [       REGION_ROWS*REGION_PIXELS-1:0] i_disc,
     input logic         [       REGION_ROWS*REGION_PIXELS-1:0] i_tdc_hit,
     input logic         [REGION_ROWS*REGION_PIXELS*FINE_W-1:0] i_tdc_code,
-    input logic                                                i_ready
+    input logic                                                i_ready,
+    input logic                                                i_watch
 );
 
   // The specification's clear lasts 16 crossings (136 cycles at least). We
@@ -223,10 +224,13 @@ module sgr_formal_column
     !u_column.granting_r || ((arbiter_requests[REGION_ROWS-1:0] & ~region_req) == '0
         && (!u_column.up_grant_r[0] || region_req[u_column.up_row_r[0][1:0]])));
 
-  // Record codes
-  // The stand-in regions make each record from its slot and row, with the
-  // same functions as below. The column must carry the fine codes of the
-  // fired pixels with the record's slot and row and read the others as zero.
+  // Record contents
+  // The stand-in regions give free records. One of them, picked freely when
+  // its region puts it out, is watched down the column and through the FIFO.
+  // It must leave with the slot of its grant and the row of its region, a
+  // hitmap that follows its phase codes, and the phase, ToT and fine code of
+  // each fired pixel. Every field of a pixel without a hit must read as zero,
+  // whatever the region held for it.
   typedef struct packed {
     slot_t slot;
     logic [ROW_W-1:0] row;
@@ -235,52 +239,35 @@ module sgr_formal_column
     logic [REGION_PIXELS-1:0][FINE_W-1:0] fine;
   } entry_t;
 
-  function automatic logic [PHASE_W-1:0] expected_phase(input slot_t slot,
-                                                        input logic [ROW_W-1:0] row,
-                                                        input int unsigned pixel);
-    return (pixel == 0) ? '0 : PHASE_W'(pixel + slot + 3 * row);
-  endfunction
+  localparam logic [1:0] WATCH_NONE = 2'd0;
+  localparam logic [1:0] WATCH_DOWN = 2'd1;
+  localparam logic [1:0] WATCH_FIFO = 2'd2;
 
-  function automatic logic [FINE_W-1:0] expected_fine(input slot_t slot,
-                                                      input logic [ROW_W-1:0] row,
-                                                      input int unsigned pixel);
-    return FINE_W'(({slot, row} >> pixel) ^ pixel);
-  endfunction
-
-  function automatic logic entry_codes_ok(input entry_t entry);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
-      ok &= entry.phase[pixel] == expected_phase(entry.slot, entry.row, pixel)
-          && entry.fine[pixel] == expected_fine(entry.slot, entry.row, pixel);
-    end
-    return ok;
-  endfunction
-
+  logic [REGION_ROWS-1:0] region_valid;
+  entry_t [REGION_ROWS-1:0] region_entry;
+  logic region_out;
+  entry_t region_pick;
+  logic [1:0] watch_state_r;
+  logic [4:0] watch_ahead_r;
+  entry_t watch_entry_r;
+  logic [3:0] watch_index;
+  logic watch_head;
+  col_record_t expected_record;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] expected_fine;
   logic column_valid;
   col_record_t column_record;
   logic [REGION_PIXELS-1:0][FINE_W-1:0] column_fine;
-  logic [REGION_PIXELS-1:0][FINE_W-1:0] decoded_fine;
 
-  always_comb begin
-    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
-      decoded_fine[pixel] = '0;
-      if (expected_phase(column_record.slot, column_record.row, pixel) < PHASE_W'(PHASES)) begin
-        decoded_fine[pixel] = expected_fine(column_record.slot, column_record.row, pixel);
-      end
-    end
-  end
-
-  a_record_fine :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !column_valid || column_fine == decoded_fine);
-
-  // Induction helpers for the codes. A region's record slot is the one of
-  // the column stage that holds its grant, and records in the down stage
-  // and the FIFO keep their codes.
+  // Record of each region as it puts it out
   for (genvar row = 0; row < REGION_ROWS; row++) begin : g_code_row
-    m_region_row :
-    assume property (@(posedge i_clk) u_column.g_region[row].u_region.row_r == ROW_W'(row));
+    assign region_valid[row] = u_column.g_region[row].u_region.record_valid_r;
+    assign region_entry[row] = {
+      u_column.g_region[row].u_region.record_slot_r,
+      ROW_W'(row),
+      u_column.g_region[row].u_region.record_phase_r,
+      u_column.g_region[row].u_region.record_tot_r,
+      u_column.g_region[row].u_region.record_fine_r
+    };
 
     a_fetch_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -294,20 +281,85 @@ module sgr_formal_column
           && u_column.g_region[row].u_region.record_slot_r == u_column.select_slot_r[0]));
   end
 
-  a_down_codes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !u_column.down_valid_r[0] || entry_codes_ok(entry_t'(u_column.u_fifo.i_data)));
-
-  for (genvar index = 0; index < COL_FIFO_DEPTH; index++) begin : g_fifo_codes
-    logic [3:0] offset;
-    logic held;
-    assign offset = 4'(index) - u_column.u_fifo.rd_ptr_r;
-    assign held = 5'(offset) < u_column.u_fifo.count_r;
-
-    a_fifo_codes :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !held || entry_codes_ok(entry_t'(u_column.u_fifo.mem_r[index])));
+  always_comb begin
+    region_out  = 1'b0;
+    region_pick = '0;
+    for (int row = REGION_ROWS - 1; row >= 0; row--) begin
+      if (region_valid[row]) begin
+        region_out  = 1'b1;
+        region_pick = region_entry[row];
+      end
+    end
   end
+
+  // Watched record, from its region through the down stage and the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_column.clear) begin
+      watch_state_r <= WATCH_NONE;
+    end else begin
+      case (watch_state_r)
+        WATCH_NONE: begin
+          if (i_watch && region_out) begin
+            watch_state_r <= WATCH_DOWN;
+            watch_entry_r <= region_pick;
+          end
+        end
+        WATCH_DOWN: begin
+          watch_state_r <= WATCH_FIFO;
+          watch_ahead_r <= 5'(u_column.u_fifo.count_r) - 5'(u_column.pop);
+        end
+        WATCH_FIFO: begin
+          if (u_column.pop) begin
+            if (watch_ahead_r == '0) begin
+              watch_state_r <= WATCH_NONE;
+            end else begin
+              watch_ahead_r <= watch_ahead_r - 1'b1;
+            end
+          end
+        end
+        default: watch_state_r <= WATCH_NONE;
+      endcase
+    end
+  end
+
+  assign watch_index = u_column.u_fifo.rd_ptr_r + 4'(watch_ahead_r);
+  assign watch_head  = (watch_state_r == WATCH_FIFO) && (watch_ahead_r == '0);
+
+  // Record as the column must put it out
+  always_comb begin
+    expected_record = '0;
+    expected_fine = '0;
+    expected_record.slot = watch_entry_r.slot;
+    expected_record.row = watch_entry_r.row;
+    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
+      if (watch_entry_r.phase[pixel] < PHASE_W'(PHASES)) begin
+        expected_record.data.hitmap[pixel] = 1'b1;
+        expected_record.data.phase[pixel] = watch_entry_r.phase[pixel];
+        expected_record.data.tot[pixel] = watch_entry_r.tot[pixel];
+        expected_fine[pixel] = watch_entry_r.fine[pixel];
+      end
+    end
+  end
+
+  a_watched_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_state_r != WATCH_DOWN || (u_column.down_valid_r[0]
+        && entry_t'(u_column.u_fifo.i_data) == watch_entry_r));
+  a_watched_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_state_r != WATCH_FIFO || (watch_ahead_r < u_column.u_fifo.count_r
+        && entry_t'(u_column.u_fifo.mem_r[watch_index]) == watch_entry_r));
+  a_record_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !watch_head || (column_valid && column_record == expected_record));
+  a_record_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !watch_head || column_fine == expected_fine);
+
+  c_watched_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_head && u_column.pop && expected_record.data.hitmap != '0
+        && expected_record.data.hitmap != '1 && expected_fine != '0);
 
   sgr_column #(
       .REGION_ROWS (REGION_ROWS),

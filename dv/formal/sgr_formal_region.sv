@@ -1,6 +1,5 @@
 // Region stand-in for the column proof. It keeps the region's request and
-// record contract, answers each grant with a record made from its row and the
-// granted slot, and leaves everything else free.
+// record timing and leaves the record contents and everything else free.
 module sgr_region
   import sgr_pkg::*;
 #(
@@ -36,36 +35,25 @@ module sgr_region
   logic overflow;
   logic [HITOR_LINES-1:0] hitor;
   logic cfg_dout;
+  logic [REGION_PIXELS-1:0][PHASE_W-1:0] read_phase;
+  logic [REGION_PIXELS-1:0][TOT_W-1:0] read_tot;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] read_fine;
 
   logic req_r;
   logic read_r;
   logic read_valid_r;
   logic record_valid_r;
   slot_t read_slot_r;
+
+  // Slot of the last grant, which the harness expects on the record
   slot_t record_slot_r;
 
-  // Row of this region, a free constant that the harness ties to the row
-  logic [ROW_W-1:0] row_r;
-
-  // Record of a slot and row, which the harness recomputes on the column
-  // output. Pixel 0 always fires, and the other pixels fire or not by
-  // their phase code. Pixels that did not fire get a code too, because the
-  // column must zero it.
-  function automatic logic [PHASE_W-1:0] stand_in_phase(input slot_t slot,
-                                                        input logic [ROW_W-1:0] row,
-                                                        input int unsigned pixel);
-    return (pixel == 0) ? '0 : PHASE_W'(pixel + slot + 3 * row);
-  endfunction
-
-  function automatic logic [FINE_W-1:0] stand_in_fine(input slot_t slot,
-                                                      input logic [ROW_W-1:0] row,
-                                                      input int unsigned pixel);
-    return FINE_W'(({slot, row} >> pixel) ^ pixel);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    row_r <= row_r;
-  end
+  // Record output register, loaded with a free record in the read cycle.
+  // The harness reads it too. Each reader of an undriven wire gets a free
+  // value of its own in the proof, so the free wires feed this register only.
+  logic [REGION_PIXELS-1:0][PHASE_W-1:0] record_phase_r;
+  logic [REGION_PIXELS-1:0][TOT_W-1:0] record_tot_r;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] record_fine_r;
 
   // A request stays up until its grant. Once granted, the region has no
   // other record of that slot, so it stays low until the read slot moves.
@@ -97,16 +85,19 @@ module sgr_region
     end
   end
 
-  assign o_req = req_r;
-  assign o_record_valid = record_valid_r;
-  always_comb begin
-    for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
-      o_record_phase[pixel] = stand_in_phase(record_slot_r, row_r, pixel);
-      o_record_fine[pixel] = stand_in_fine(record_slot_r, row_r, pixel);
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) begin
+      record_phase_r <= read_phase;
+      record_tot_r   <= read_tot;
+      record_fine_r  <= read_fine;
     end
   end
 
-  assign o_record_tot = '0;
+  assign o_req = req_r;
+  assign o_record_valid = record_valid_r;
+  assign o_record_phase = record_phase_r;
+  assign o_record_tot = record_tot_r;
+  assign o_record_fine = record_fine_r;
   assign o_inject = inject;
   assign o_match = match;
   assign o_overflow = overflow;
