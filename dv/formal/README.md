@@ -21,8 +21,12 @@ files listed after it in a proof carry their assertions and the shared files
 listed before it (`sgr_fifo`, `sgr_ttc_maps`) do not.
 
 read_slang ignores the `anyconst` and `anyseq` attributes. An input that
-must be free in every cycle is left undriven, and a free constant is a register
-without reset that holds its own value.
+must be free in every cycle is a harness port or a wire left undriven, and a
+free constant is a register without reset that holds its own value. read_slang
+drives an undriven wire with x, and the proof turns each use of that x into a
+free value of its own, so an undriven wire must have one reader only. The
+column stand-in therefore loads its free record into a register, which the
+column and the harness both read.
 
 ## Proofs
 
@@ -50,7 +54,7 @@ proofs therefore need `bitwuzla` and `btormc` on the path.
 | ttc.order | as above, trigger order, group room and their invariants | k-induction | 4 | smtbmc bitwuzla |
 | ttc.bmc | `sgr_ttc`, MAX_LATENCY=63, every assertion, slots returned in order | bounded | 10 | abc bmc3 |
 | ttc.cover | as above | cover | 12 | smtbmc yices |
-| builder.prove | `sgr_event_builder`, REGION_COLS=4, FINE_W=2 | k-induction | 4 | smtbmc bitwuzla |
+| builder.prove | `sgr_event_builder`, REGION_COLS=4, FINE_W=4 | k-induction | 4 | smtbmc bitwuzla |
 | builder.cover | as above | cover | 16 | smtbmc yices |
 
 ## Properties
@@ -84,12 +88,12 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Column readout | Records leave in slot order | column.prove | `a_records_in_slot_order`, `a_push_in_read_window` | k-induction | 16 |
 | Column readout | Each gathered slot finishes within REGION_ROWS cycles with credit | column.prove | `a_slot_finishes` | k-induction | 16 |
 | Column readout | Every grant's record reaches the FIFO exactly 2 SEGMENTS + 2 cycles later, so records keep grant order without gaps | column.prove | `a_record_round_trip`, `a_record_after_grant` | k-induction | 16 |
-| Column readout | A record leaves with the fine codes its region gave it for the fired pixels, and zero codes for the others | column.prove | `a_record_fine` (harness) | k-induction | 16 |
+| Column readout | A record leaves with the slot of its grant and the row of its region, a hit on each pixel whose phase code is below 9, the phase, ToT and fine code its region gave that pixel, and zero in every field of the other pixels | column.prove | `a_record_fields`, `a_record_fine` (harness) | k-induction | 16 |
 | Event builder | Events go out in queue order, header, records and end of one before the next | builder.prove | `a_item_sequence`, `a_slot_order` | k-induction | 4 |
 | Event builder | Each slot is released exactly once | builder.prove | `a_release_once`, `a_release_order`, `a_release_before_next`, `a_release_after_take` | k-induction | 4 |
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
 | Event builder | Progress within a bound once every column has passed the slot | builder.prove | `a_event_progress`, `a_progress_bound` (harness, 40 cycles) | k-induction | 4 |
-| Event builder | Every record reaches the encoder with its own fine codes | builder.prove | `a_group_fine`, `a_item_fifo_fine`, `a_item_fine` (harness) | k-induction | 4 |
+| Event builder | Every record reaches the encoder whole, with its own fine codes | builder.prove | `a_group_record`, `a_item_fifo_record`, `a_item_record` (harness) | k-induction | 4 |
 | Command decoder | No trigger while unlocked | decoder.prove | `a_frame_when_locked` | k-induction | 12 |
 | Command decoder | No trigger from a frame with a corrupted symbol | decoder.prove | `a_trigger_from_good_frame` | k-induction | 12 |
 | Command decoder | Lock after 32 good sync frames, and never after fewer | decoder.prove | `a_lock_after_sync_run`, `a_lock_needs_sync_frames` | k-induction | 12 |
@@ -182,12 +186,13 @@ the invariants we added for it, and each is itself proved.
   arbiter holds requests that their regions still raise and none it has
   granted, records in flight keep grant order within the passed and read
   slots, and the last grants of a slot drain before the next one is gathered.
-  For the fine codes, a stand-in region that holds a fetched or selected
-  record has latched the slot of the column stage that carries it
-  (`a_fetch_slot`, `a_select_slot`), and the record in the down stage and
-  every record the FIFO holds carry the codes of their own slot and row
-  (`a_down_codes`, `a_fifo_codes`). The step needs 16 cycles, the length of
-  the settling line and a little more.
+  For the record contents, a stand-in region that holds a fetched or
+  selected record has latched the slot of the column stage that carries it
+  (`a_fetch_slot`, `a_select_slot`). The watched record is in the down stage
+  in the cycle after its region put it out (`a_watched_down`), and then in
+  the FIFO behind the records that were there before it (`a_watched_fifo`).
+  The step needs 16 cycles, the length of the settling line and a little
+  more.
 - Event builder: the slot pointers of the trigger control side, the builder
   and each column lie within the four slots in use, the count FIFO holds the
   sums of the count table from the next slot on, every column FIFO holds
@@ -200,7 +205,9 @@ the invariants we added for it, and each is itself proved.
   register and the busy flag add the cycles before the end. Every cycle in
   which every column has passed the slot and the encoder has room lowers the
   weight, so the count of such cycles plus the weight stays within 40
-  (`a_progress_bound`), which implies `a_event_progress`.
+  (`a_progress_bound`), which implies `a_event_progress`. The watched record
+  sits in the group FIFO and then in the item FIFO, behind one entry at most
+  (`a_group_record`, `a_item_fifo_record`).
 
 ## Harness assumptions
 
@@ -226,24 +233,24 @@ except the decoder's cover task.
   its grant, answers a grant with a record two cycles later and drops the request
   after a grant until the read slot moves. Trigger items take consecutive slots
   from 0 after a clear. A clear lasts at least 24 cycles (the specification's
-  lasts 136 or more). The stand-in latches `i_read_slot` at its grant and
-  builds the record from that slot and its row, which is a free constant that
-  the harness ties to the row (`m_region_row`). Pixel 0 always has phase code
-  0, and pixel `p` above it has phase code `(p + slot + 3 row) mod 16`, so it
-  fired when that is below 9. The fine code of every pixel is the low
-  `FINE_W` bits of `({slot, row} >> p) ^ p`, fired or not. For example, the
-  record of slot 5 from row 2 has pixels 0 and 5 to 13 fired, and pixels 3
-  and 15 carry nonzero codes into the column, which must read them as zero.
-  Each row bit and slot bit sets the code of one pixel, so a record that
-  leaves with the codes of another slot or row can fail `a_record_fine`. Two
-  records whose differing bits fall on pixels that did not fire look the same
-  and are not told apart. The proof runs at FINE_W=4 because the low bits of
-  the pixel index then give every pixel of a record its own code, so a swap
-  between two pixels is seen. At FINE_W=1, pixels 2 to 6 and 12 to 15 carried
-  only the parity of their index (rows stay below 4), and a swap between two
-  of the same parity went unseen. Run side by side on the same machine,
-  `column.prove` took 157 s at FINE_W=4 against 119 s at FINE_W=1.
-  ToT fields are zero, and the column testbench checks them.
+  lasts 136 or more). The stand-in latches `i_read_slot` at its grant, and in
+  the read cycle it loads its record register with a free phase code, ToT and
+  fine code for every pixel. A free input picks one record as its region puts
+  it out, and the harness follows it down the column and through the FIFO.
+  At the output it must carry the slot of its grant and the row of its region,
+  a hit on exactly the pixels whose phase code is below 9, and the phase, ToT
+  and fine code of each of them, with every field of the other pixels zero
+  (`a_record_fields`, `a_record_fine`). For example, a record whose pixel 3
+  holds phase code 12 and ToT 5 must leave with bit 3 of its hitmap clear and
+  a ToT of zero there. Because the solver picks every record, a column that
+  puts out another record, or a field of another one, fails even where the
+  two differ only in pixels that did not fire.
+
+  The stand-in used to build each record from its slot and row, with ToT
+  fields of zero, and the proof compared the fine codes alone. Two records
+  whose differing bits fell on pixels that did not fire were not told apart,
+  and a decode that lets the ToT of every pixel through, fired or not, passed
+  that proof (in 347 s). It fails `a_record_fields` now.
 - Trigger control: crossings of nine cycles from a free starting count, so the
   32-bit wrap falls inside the depth, shortened by strobe errors as the
   specification allows. Frames at most one per frame period, three or four
@@ -265,23 +272,21 @@ except the decoder's cover task.
   order, at most four in flight. Each column reads its slots in order, puts
   exactly the counted records (0 to 3) into a two-entry FIFO and passes a slot
   when its records are all in. A clear lasts at least 24 cycles and restarts
-  the slots. The fine codes of each column head are free in every cycle
-  (`i_col_codes`, FINE_W=2), and the record carries a copy of them in its ToT
-  fields, so every record brings its own reference through the builder. The
-  rest of the payload is zero. `a_group_fine`, `a_item_fifo_fine` and
-  `a_item_fine` compare the codes of each record with its copy, so the solver
-  can give any two pixels of a record, and any two records in flight,
-  different codes. Before this the codes were row plus column plus pixel
-  index, modulo 4. Pixels 0 and 4 then always had equal codes, as did two
-  records whose row and column summed to the same value modulo 4, and a merge
-  that swaps the codes of pixels 0 and 4 passed the proof. We chose free codes
-  because no fixed function of two bits per pixel can tell 16 pixels apart,
-  and because they cost no run time, whereas a wider FINE_W widens every
-  FIFO entry in the proof. The copy is XORed with the old row plus column
-  plus pixel pattern, so a record whose row or column changes on the way
-  (by other than a multiple of four) still fails, as it did with the old
-  codes. A fault that moves a record's ToT fields and codes together is not
-  seen, since the reference travels in the record.
+  the slots. The row, hitmap, phases, ToT and fine codes of each column head
+  are free in every cycle, which the builder allows because it takes a
+  record in the cycle of its pop. A free input picks one record as it is
+  popped outside a clear and the drain cycle after it, and the harness
+  follows it through the group FIFO and the item FIFO to the encoder port
+  (`a_item_record`), where it must arrive with every field and code it left
+  its column with. At most 12 records an event are counted, so truncation
+  never drops the watched one.
+
+  Before this, each record carried a copy of its free codes in its ToT
+  fields as the reference, at FINE_W=2. A fault that moved the ToT fields and
+  codes of a record together was not seen, and the merge fault that swaps
+  both for pixels 0 and 4 passed that proof (in 106 s). It fails
+  `a_item_fifo_record` now. The watched record costs little run time, so the
+  proof runs at the product's FINE_W=4 (see Results).
 
 A data event of the trigger control needs a selected crossing younger than V,
 which comes 33 crossings after the start, beyond the bounded depth, so
@@ -306,20 +311,23 @@ With the invariants of the expiry age limit in the proof, two faults fail the
 induction on a stronger assertion than the one they were planted for. The
 fault that shows the newest queue entry fails `a_event_held` (without that
 assertion it fails `a_events_in_queue_order`), and the one that holds a
-trigger while a group waits fails `a_stage_cur`. Likewise, since the column
-proof carries the fine-code invariants, the fault that keeps the arbiter's
-winning request set fails the induction on `a_arbiter_busy` and
-`a_granted_rows` instead of `a_arbiter_candidate`. Its row names
-`a_granted_rows`, which that fault breaks directly.
+trigger while a group waits fails `a_stage_cur`. The fault that keeps the
+arbiter's winning request set fails the column induction on
+`a_arbiter_candidate`, `a_granted_rows` and the arbiter's own
+`a_candidate_lowest`. Its row names `a_granted_rows`, which that fault
+breaks directly.
 
-Eight faults cover the fine codes. The merge takes the first column's codes
-for a whole group or swaps the codes of pixels 0 and 4 at its output, the
-item FIFO drops the codes, the merged record reaches the item FIFO with its
-row plus one, the region record takes its codes from the entry instead of
-the output register, the buffer writes a new entry's codes at the read index
-or reads the record at the write index, and the column decode gives every
-pixel the code of pixel 0. The swap of pixels 0 and 4 passed the builder
-proof with the codes it used before (row plus column plus pixel, modulo 4).
+Ten faults cover the record contents. The merge takes the first column's
+codes for a whole group, swaps the codes of pixels 0 and 4 at its output, or
+swaps both their codes and their ToT fields. The item FIFO drops the codes,
+the merged record reaches the item FIFO with its row plus one, the region
+record takes its codes from the entry instead of the output register, and
+the buffer writes a new entry's codes at the read index or reads the record
+at the write index. The column decode gives every pixel the code of pixel 0,
+or lets the ToT of pixels without a hit through. The swap of codes alone
+passed the builder proof with the codes it used first (row plus column plus
+pixel, modulo 4), the swap of codes and ToT passed it with the ToT copy, and
+the ToT fault passed the column proof with records built from slot and row.
 
 btormc does not say which cover it missed. When `decoder.cover` fails, sby
 lists all four covers as unreached and writes a trace for each one that was
@@ -339,14 +347,14 @@ each with its reason. `make formal` reports them and does not fail on them.
 | decoder.cover | all four covers reached | cover | 180 | 48 s |
 | region_buffer.prove | pass | k-induction | 4 | 39 s |
 | region_buffer.cover | all covers reached | cover | 16 | 10 s |
-| column.prove | pass | k-induction | 16 | 361 s |
-| column.cover | all covers reached | cover | 40 | 29 s |
+| column.prove | pass | k-induction | 16 | 352 s |
+| column.cover | all covers reached | cover | 40 | 28 s |
 | ttc.prove | pass | k-induction | 4 | 111 s |
 | ttc.order | pass | k-induction | 4 | 419 s |
 | ttc.bmc | pass | bounded | 10 | 370 s |
 | ttc.cover | all covers reached | cover | 12 | 115 s |
-| builder.prove | pass | k-induction | 4 | 132 s |
-| builder.cover | all covers reached | cover | 16 | 8 s |
+| builder.prove | pass | k-induction | 4 | 189 s |
+| builder.cover | all covers reached | cover | 16 | 17 s |
 
 `run_formal.py --jobs 2`, which is what `make formal` runs, passed all
 twelve tasks on the design with fine time in 707 s of wall time on the 8-core
@@ -357,17 +365,23 @@ included. Three proof faults fail in the base case (FAIL), the cover fault
 leaves a cover unreached (FAIL), and the other 22 fail in the induction step
 (UNKNOWN). Only `a_drop_backlog` of the trigger control is still bounded.
 
-The fine codes then entered the column proof, and only the column tasks were
-run again. `run_formal.py column` passed both (the times in the table, with
-the mutant run sharing the machine), where the proof without the code
-invariants had taken 63 s, and `run_formal.py --faults column` caught all
-three column faults, the new decode fault included. The other tasks and
-faults were not run again, so the wall time above predates that change.
+The builder and column harnesses then took a watched free record, and only
+their tasks and faults were run again, while other jobs kept the machine at a
+load of 15 to 33. Each proof also ran side by side with its previous harness,
+under `/usr/bin/time`, so that both saw the same load. Each runs one solver,
+so its CPU time is close to its wall time on a core of its own.
 
-The builder harness then took free fine codes with a ToT copy, and only the
-builder tasks were run again. `run_formal.py builder.prove` took 69 s with
-the old codes and 69 s with the new ones, run one after the other on the
-same machine at a load of about 10. `run_formal.py --faults builder` caught
-all seven builder faults, the swap of pixels 0 and 4 and the row fault
-included, and with the old codes the swap was missed (the proof passed in
-68 s).
+| Task | Wall time | CPU time | Previous wall time | Previous CPU time |
+|---|---|---|---|---|
+| builder.prove (FINE_W=4, previously 2) | 189 s | 86 s | 179 s | 77 s |
+| builder.cover | 17 s | 6 s | 10 s | 4 s |
+| column.prove | 352 s | 128 s | 385 s | 158 s |
+| column.cover | 28 s | 13 s | 26 s | 10 s |
+
+The table of all tasks gives the new wall times for these four. Both
+covers reached every cover, the watched records' included.
+`run_formal.py --faults builder` and `run_formal.py --faults column` caught
+all eight builder and all four column faults on their named properties, all
+in the induction step (UNKNOWN). The two new faults passed the previous
+harnesses, in 106 s and 347 s. The other tasks and faults were not run
+again, so the wall time of `make formal` above predates this change.
