@@ -383,5 +383,8 @@ covers reached every cover, the watched records' included.
 `run_formal.py --faults builder` and `run_formal.py --faults column` caught
 all eight builder and all four column faults on their named properties, all
 in the induction step (UNKNOWN). The two new faults passed the previous
-harnesses, in 106 s and 347 s. The other tasks and faults were not run
-again, so the wall time of `make formal` above predates this change.
+harnesses, in 106 s and 347 s. On the committed harnesses,
+`run_formal.py --jobs 2 'builder|column'` passed the four tasks in 334 s of
+wall time, and with `--faults` it caught the twelve faults in 607 s. The
+other tasks and faults were not run again, so the wall time of `make formal`
+above predates this change.
