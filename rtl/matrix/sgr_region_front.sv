@@ -2,7 +2,9 @@
 // has lined up with the synchronized discriminator sample of the cycle the hit
 // is dated to. Each hit takes its phase from a local counter that the crossing
 // marker restarts and keeps its fine code until the record closes, and its
-// ToT counts the phase-0 cycles while its discriminator pulse lasts. At each
+// ToT counts the phase-0 cycles while its discriminator pulse lasts. A hit
+// whose sample is still low waits one cycle and takes the pulse that starts
+// in the next, as an edge in the synchronizer's setup window gives. At each
 // crossing marker the hits of the crossing that ends are handed to the buffer
 // as one record, with the pulses that are still running.
 module sgr_region_front
@@ -40,7 +42,10 @@ module sgr_region_front
 
   hitmap_t hits_r;
   hitmap_t tracking_r;
+  hitmap_t waiting_r;
   hitmap_t hit;
+  hitmap_t starting;
+  hitmap_t counting;
   hitmap_t blocked;
   hitmap_t tot_step;
   hitmap_t saturate;
@@ -74,8 +79,11 @@ module sgr_region_front
 
   // ToT counting
   // A new hit ends the count of the pixel's previous hit, and the phase-0
-  // cycle of the new hit belongs to the new one.
-  assign tot_step = tracking_r & i_sample & ~hit & {REGION_PIXELS{i_bx_start}};
+  // cycle of the new hit belongs to the new one. It also cancels a wait, so a
+  // hit of the next crossing in the cycle after takes the pulse.
+  assign starting = waiting_r & i_sample & ~hit;
+  assign counting = tracking_r | starting;
+  assign tot_step = counting & i_sample & ~hit & {REGION_PIXELS{i_bx_start}};
 
   always_comb begin
     saturate = '0;
@@ -90,8 +98,10 @@ module sgr_region_front
     if (!i_rst_n) begin
       hits_r <= '0;
       tracking_r <= '0;
+      waiting_r <= '0;
     end else begin
-      tracking_r <= (tracking_r & i_sample & ~saturate & ~hit) | (hit & i_sample);
+      tracking_r <= (counting & i_sample & ~saturate & ~hit) | (hit & i_sample);
+      waiting_r  <= hit & ~i_sample;
       if (i_clear) begin
         hits_r <= '0;
       end else if (i_bx_start) begin
@@ -121,7 +131,8 @@ module sgr_region_front
 
   // Record of the crossing that ends
   // Marker stamps are consecutive, so the crossing that ends has the marker's
-  // stamp minus one.
+  // stamp minus one. A phase-8 hit whose pulse starts on the marker is handed
+  // over as continuing, so it keeps a pointer to the new entry.
   assign o_close = i_bx_start && |hits_r && !i_clear;
   assign o_close_stamp = i_stamp - 1'b1;
   assign o_hitmap = hits_r;
@@ -129,7 +140,7 @@ module sgr_region_front
   assign o_tot = tot_r;
   assign o_fine = fine_r;
   assign o_tot_step = tot_step;
-  assign o_continue = tracking_r & i_sample & ~saturate & ~hit;
+  assign o_continue = counting & i_sample & ~saturate & ~hit;
   assign o_done = tracking_r & (~i_sample | saturate | hit);
 
   // Assertions
@@ -140,9 +151,12 @@ module sgr_region_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close |-> running_r);
   a_pulse_continues_or_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_continue & o_done) == '0 &&
-      (o_continue | o_done) == tracking_r);
+      (o_continue | o_done) == counting);
   a_no_step_on_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tot_step & hit) == '0);
+  a_wait_only_after_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (waiting_r & tracking_r) == '0 && (waiting_r & ~hits_r) == '0);
 `endif
 
 endmodule
