@@ -72,6 +72,7 @@ module tb_region;
   int hit_permille = 0;
   int trig_percent = 0;
   int inject_permille = 0;
+  int late_permille = 0;
   int block_permille = 0;
   bit reader_hold = 1'b0;
   bit grant_before_marker = 1'b0;
@@ -168,6 +169,7 @@ module tb_region;
   int m_phase = 0;
   bit m_fired[REGION_PIXELS];
   bit m_tracking[REGION_PIXELS];
+  bit m_waiting[REGION_PIXELS];
   int m_tot[REGION_PIXELS];
   longint m_pulse_crossing[REGION_PIXELS];
   int m_pulse_phase[REGION_PIXELS];
@@ -210,6 +212,8 @@ module tb_region;
   int n_masked_conversions = 0;
   int n_ended_by_hit = 0;
   int n_last_phase_pointers = 0;
+  int n_late_pulses = 0;
+  int n_late_on_marker = 0;
 
   // Directed expectations, worked out by hand from the hit rules
   typedef struct {
@@ -580,13 +584,15 @@ module tb_region;
 
     // Discriminators at the port, overlapping pulses merged. The TDC model
     // converts one cycle after the first high cycle of each pulse of the
-    // merged waveform.
+    // merged waveform, or in that cycle for an edge in the synchronizer's
+    // setup window.
     for (int k = pulses.size() - 1; k >= 0; k--) begin
       if (pulses[k].at <= cyc) begin
         int p = pulses[k].pixel;
         if (end_cycle[p] < cyc) begin
           if (pulses[k].convert) begin
-            conversions.push_back('{pixel: p, at: cyc + 1, code: pulses[k].code});
+            longint lag = urange(0, 999) < late_permille ? 0 : 1;
+            conversions.push_back('{pixel: p, at: cyc + lag, code: pulses[k].code});
           end else begin
             n_silent_pulses++;
           end
@@ -648,6 +654,7 @@ module tb_region;
       for (int p = 0; p < REGION_PIXELS; p++) begin
         m_fired[p] = 1'b0;
         m_tracking[p] = 1'b0;
+        m_waiting[p] = 1'b0;
       end
       m_chain = '0;
       m_active = '0;
@@ -697,14 +704,23 @@ module tb_region;
     end
 
     // Hits, one per pixel and crossing, from the first marker on. A hit
-    // ends the count of the pixel's previous hit, and its own count starts
-    // only if the discriminator is high in its cycle.
+    // ends the count of the pixel's previous hit. Its own count starts with a
+    // pulse that is high in its cycle, or else with one that starts in the
+    // next cycle, unless a new hit of the pixel comes in that cycle.
     for (int p = 0; p < REGION_PIXELS; p++) begin
       bit hit = 1'b0;
       if ((m_running || marker) && !ctrl.clear && conversion[p]) begin
         if (mask[p]) n_masked_conversions++;
         else if (m_fired[p]) n_second_conversions++;
         else hit = 1'b1;
+      end
+      if (m_waiting[p]) begin
+        m_waiting[p] = 1'b0;
+        if (!hit && sample[p]) begin
+          m_tracking[p] = 1'b1;
+          n_late_pulses++;
+          if (marker) n_late_on_marker++;
+        end
       end
       if (m_tracking[p]) begin
         if (hit) begin
@@ -727,6 +743,7 @@ module tb_region;
       if (hit) begin
         m_fired[p] = 1'b1;
         m_tracking[p] = sample[p];
+        m_waiting[p] = !sample[p];
         m_tot[p] = (marker && sample[p]) ? 1 : 0;
         m_pulse_crossing[p] = m_crossing;
         m_pulse_phase[p] = m_phase;
@@ -815,7 +832,7 @@ module tb_region;
           "records %0d overflows %0d matches %0d expired %0d hitor %0d injects %0d ",
           "saturated %0d request checks %0d codes %0d second conversions %0d ",
           "blind hits %0d silent pulses %0d masked conversions %0d ended by a hit %0d ",
-          "last-phase pointers %0d directed %0d"
+          "last-phase pointers %0d late pulses %0d late pulses on a marker %0d directed %0d"
         },
         n_records,
         n_overflows,
@@ -832,6 +849,8 @@ module tb_region;
         n_masked_conversions,
         n_ended_by_hit,
         n_last_phase_pointers,
+        n_late_pulses,
+        n_late_on_marker,
         expects.size()
     );
   endfunction
@@ -868,6 +887,7 @@ module tb_region;
     trig_percent = trigs;
     block_permille = blocks;
     inject_permille = 5;
+    late_permille = 100;
     wait_cycles(cycles);
   endtask
 
@@ -876,6 +896,7 @@ module tb_region;
     trig_percent = 0;
     block_permille = 0;
     inject_permille = 0;
+    late_permille = 0;
     reader_hold = 1'b0;
     wait_cycles((latency + D_EXP + 20) * PHASES + 200);
     while (rq.size() > 0 || trig_q.size() > 0) @(posedge clk);
@@ -901,6 +922,13 @@ module tb_region;
     conversions.push_back('{pixel: pixel, at: at, code: code});
   endtask
 
+  // Edge in the synchronizer's setup window: the hit is dated to cycle e and
+  // the discriminator is first high in e + 1
+  task automatic add_late_pulse(input int pixel, input longint e, input int len, input int code);
+    add_conversion(pixel, e + 1, code);
+    add_pulse(pixel, e + 1, len, 1'b0, 0);
+  endtask
+
   task automatic expect_hit(input string name, input longint crossing_at, input int pixel,
                             input int phase, input int tot, input int code);
     expects.push_back('{name: name, crossing: crossing_at, pixel: pixel, fired: 1'b1,
@@ -924,7 +952,7 @@ module tb_region;
     reader_hold = 1'b0;
     program_config(DIRECTED_CONFIG, 1'b0);
     wait_cycles((latency + int'(D_EXP) + 4) * int'(PHASES));
-    for (int step = 0; step < 7; step++) begin
+    for (int step = 0; step < 10; step++) begin
       longint x = crossing + 3;
       int a = urange(0, (1 << FINE_W) - 1);
       int b = other_code(a);
@@ -959,10 +987,10 @@ module tb_region;
           add_pulse(3, port_cycle(x + 1, 1), 20, 1'b1, c);
           expect_hit("one-cycle pulse in the last phase", x, 3, 8, 0, a);
           expect_hit("pulse after a gap on the marker", x + 1, 3, 1, 2, c);
-          // A conversion just before a pulse starts has ToT 0
-          add_conversion(10, port_cycle(x, 4), b);
+          // A hit two cycles before a pulse starts has ToT 0
+          add_conversion(10, port_cycle(x, 3), b);
           add_pulse(10, port_cycle(x, 4), 30, 1'b1, d);
-          expect_hit("conversion before a pulse", x, 10, 3, 0, b);
+          expect_hit("conversion before a pulse", x, 10, 2, 0, b);
         end
         3: begin
           // A second conversion in the crossing is ignored and leaves the
@@ -987,6 +1015,74 @@ module tb_region;
           expect_hit("count ended on the closing marker", x, 9, 4, 0, a);
           expect_hit("later hit on the closing marker", x + 1, 9, 0, 4, b);
         end
+        6: begin
+          // Pulses first high in the cycle after the hit, lengths 1, 8, 9, 10
+          // and 140 at phases 0, 4 and 8. The ToT counts the phase-0 cycles
+          // in e + 1 to e + length. At phase 8, e + 1 is the next marker and
+          // counts, so 10 cycles there reach two markers. At phase 4 the
+          // 140-cycle pulse passes 16 markers and saturates.
+          localparam int LATE_LENGTH[5] = '{1, 8, 9, 10, 140};
+          localparam int LATE_PHASE[3] = '{0, 4, 8};
+          localparam int LATE_TOT[15] = '{0, 0, 1, 1, 15, 0, 1, 1, 1, 15, 1, 1, 1, 2, 15};
+          for (int i = 0; i < 3; i++) begin
+            for (int j = 0; j < 5; j++) begin
+              int pixel = 5 * i + j + (5 * i + j >= 5 ? 1 : 0);
+              int code = urange(0, (1 << FINE_W) - 1);
+              string name = $sformatf(
+                  "late pulse of %0d cycles at phase %0d", LATE_LENGTH[j], LATE_PHASE[i]
+              );
+              add_late_pulse(pixel, port_cycle(x, LATE_PHASE[i]), LATE_LENGTH[j], code);
+              expect_hit(name, x, pixel, LATE_PHASE[i], LATE_TOT[5*i+j], code);
+            end
+          end
+        end
+        7: begin
+          // Pixel 0: a hit of the next crossing dated to its marker, which
+          // is e + 1 of a phase-8 hit, takes the pulse, and the 30 cycles
+          // from that marker on reach four markers. Pixel 1: a second
+          // conversion of the same crossing in e + 1 makes no hit and leaves
+          // the late pulse to the first. Pixels 2 and 3: the example of the
+          // specification, a phase-4 hit with its pulse in 95 to 112 when
+          // phase 0 is 90, alone and with a later hit dated to 99.
+          longint e0 = port_cycle(x, 8);
+          longint e1 = port_cycle(x, 3);
+          longint e2 = port_cycle(x, 4);
+          add_late_pulse(0, e0, 30, a);
+          add_conversion(0, e0 + 2, b);
+          expect_hit("late pulse taken by the next crossing's hit", x, 0, 8, 0, a);
+          expect_hit("next crossing's hit in e + 1", x + 1, 0, 0, 4, b);
+          add_late_pulse(1, e1, 12, c);
+          add_conversion(1, e1 + 2, d);
+          expect_hit("late pulse with a second conversion in e + 1", x, 1, 3, 1, c);
+          add_late_pulse(2, e2, 18, d);
+          expect_hit("late pulse of the specification's example", x, 2, 4, 2, d);
+          add_late_pulse(3, e2, 18, a);
+          add_conversion(3, port_cycle(x + 1, 1), c);
+          expect_hit("late pulse ended by a hit on the next marker", x, 3, 4, 0, a);
+          expect_hit("hit on the marker in a late pulse", x + 1, 3, 0, 2, c);
+        end
+        8: begin
+          // Clear in e + 1 to e + 3 of a phase-2 hit of pixel 0 whose pulse
+          // starts in e + 1. The clear drops the hit, and pixel 1 makes the
+          // crossing's record after it. Pixel 0 converts again at phase 3 of
+          // the next crossing while its pulse is still high, and that hit
+          // counts the two markers 6 and 15 cycles after its own cycle.
+          longint e0 = port_cycle(x, 2);
+          quiet = '0;
+          quiet[0] = 1'b1;
+          quiet[1] = 1'b1;
+          quiet_until = e0 + 100;
+          add_late_pulse(0, e0, 30, a);
+          add_pulse(1, port_cycle(x, 6), 20, 1'b1, b);
+          add_conversion(0, port_cycle(x + 1, 4), c);
+          expect_none("hit dropped by a clear in e + 1", x, 0);
+          expect_hit("hit after a clear", x, 1, 6, 2, b);
+          expect_hit("hit in a late pulse that a clear crossed", x + 1, 0, 3, 2, c);
+          // The scenario acts one cycle before the testbench drives, and the
+          // region sees port cycle e + 1 two cycles later
+          while (cyc < e0 + 2) @(posedge clk);
+          clear_request = 3;
+        end
         default: begin
           // Grants only in the cycle before a marker, so the record that
           // closes at the marker takes the entry just granted while the
@@ -1010,7 +1106,11 @@ module tb_region;
   // after it, with its discriminator high since before the reset. Pixel c
   // converts one cycle later, in a pulse that started in reset. The first
   // marker comes offset cycles after reset ends, so with offset 0 the
-  // conversion of a would be a hit of phase 0 if it were taken.
+  // conversion of a would be a hit of phase 0 if it were taken. The hit of b
+  // is dated to the last reset cycle, whose discriminator reads low, so its
+  // pulse starts in the first cycle after reset and runs 26 cycles from
+  // there. It reaches the markers 7, 16 and 25 cycles after reset with
+  // offset 0, and only the first two with offset 1.
   task automatic reset_in_traffic(input int offset, input int hits);
     int a = urange(0, REGION_PIXELS - 1);
     int b = (a + urange(1, 5)) % REGION_PIXELS;
@@ -1035,7 +1135,7 @@ module tb_region;
     trig_percent = 60;
     block_permille = 0;
     reader_hold = 1'b0;
-    while (end_cycle[c] >= cyc) @(posedge clk);
+    while (end_cycle[a] >= cyc || end_cycle[b] >= cyc || end_cycle[c] >= cyc) @(posedge clk);
 
     // The scenario acts before the testbench drives the next cycle, so
     // reset covers the next length cycles
@@ -1050,7 +1150,8 @@ module tb_region;
     add_pulse(c, first - 3, 33, 1'b0, 0);
     add_conversion(c, first + 1, code_c);
     expect_none("conversion in reset", 0, a);
-    expect_hit("conversion in the first cycle after reset", 0, b, 1 - offset, 0, code_b);
+    expect_hit("conversion in the first cycle after reset", 0, b, 1 - offset, offset == 0 ? 3 : 2,
+               code_b);
     expect_hit("pulse across the end of reset", 0, c, 2 - offset, 3, code_c);
 
     wait_cycles((latency + trig_delay + 12) * int'(PHASES) + length);
@@ -1178,7 +1279,8 @@ module tb_region;
     if (n_records < 20 || n_overflows < 1 || n_matches < 20 || n_expired < 20 || n_hitor < 20 ||
         n_injects < 1 || n_saturated < 1 || n_req_checks < 1000 || n_codes < 40 ||
         n_second_conversions < 1 || n_blind_hits < 1 || n_silent_pulses < 1 ||
-        n_masked_conversions < 1 || n_ended_by_hit < 1 || n_last_phase_pointers < 1) begin
+        n_masked_conversions < 1 || n_ended_by_hit < 1 || n_last_phase_pointers < 1 ||
+        n_late_pulses < 20 || n_late_on_marker < 3) begin
       fail($sformatf("too little activity: %s", activity_text()));
     end
     $display("%s", activity_text());
