@@ -92,34 +92,55 @@ front end keeps a local phase counter, which the crossing marker restarts at
 A hit is a conversion on a pixel that is not masked and has no hit yet in the
 current crossing. It loads three per-pixel registers: the phase, the ToT and
 the fine code. The ToT starts at 1 if the hit falls on phase 0 with the
-sample high and at 0 otherwise, and the pixel is tracked only if its sample
-is high. Each later phase-0 cycle with the pixel still high adds one. When
-the count reaches 15 the pixel stops counting. A new hit of a tracked pixel
-ends the old count without the step of its own cycle and starts the new one,
-because the phase-0 cycle of the new hit belongs to the new hit. A second
-conversion of a pixel in the crossing of its first hit is dropped, so the
-record keeps the first hit's phase, ToT and code, and the running count goes
-on.
+sample high and at 0 otherwise, and the pixel is tracked from the hit if its
+sample is high. Each later phase-0 cycle with the pixel still high adds one.
+When the count reaches 15 the pixel stops counting. A new hit of a tracked
+pixel ends the old count without the step of its own cycle and starts the
+new one, because the phase-0 cycle of the new hit belongs to the new hit. A
+second conversion of a pixel in the crossing of its first hit is dropped, so
+the record keeps the first hit's phase, ToT and code, and the running count
+goes on.
 
 Because the conversion is lined up with the synchronized sample, the hit is
-dated inside the front end in the same cycle as the sample. A hit at phase 8,
-whose conversion comes at phase 0 of the next crossing, is therefore seen one
-cycle before the marker that closes its crossing. It goes into that
+dated inside the front end in the same cycle as the sample. A hit at phase
+8, whose conversion comes at phase 0 of the next crossing, is therefore seen
+one cycle before the marker that closes its crossing. It goes into that
 crossing's record, and its pulse keeps a ToT pointer into the new entry like
 any other pulse that is still high at the marker.
+
+A hit whose sample is still low waits one cycle in ``waiting_r``. An edge
+inside the first synchronizer flop's setup window gives such a hit. The TDC
+stops at once and converts in the next cycle, so the hit is dated to cycle
+``e``, but the synchronized edge is first seen high in ``e + 1``. If the
+sample is high in ``e + 1``, the pixel is tracked from there, and that cycle
+counts like any other if it is a phase-0 cycle. If the sample is still low,
+the hit keeps ToT 0. A new hit of the same pixel in ``e + 1`` cancels the
+wait and takes the pulse itself. That can only be a hit of the next crossing
+dated to its marker, since a second conversion in the same crossing is
+dropped and does not count as a hit. For example, with phase 0 in cycle 90,
+a hit dated to cycle 94 whose sample is high from 95 to 112 counts the
+phase-0 cycles 99 and 108 and gets ToT 2. With a hit of the next crossing
+dated to 99 as well, the first hit keeps ToT 0 and the second gets ToT 2. A
+masked conversion, a mask load or a clear in ``e + 1`` leaves the wait
+alone. Such a clear drops the hit from the record, so the pulse that the
+wait starts belongs to no entry. A phase-8 hit that waits has its ``e + 1``
+on the marker that closes its crossing. If its pulse starts there, the
+marker cycle adds one to its count and the pulse is handed over as
+continuing, so it also keeps its pointer.
 
 At each crossing marker the hits collected during the crossing that ends are
 handed to the buffer as one record (``o_close``), with the stamp of that
 crossing. Marker stamps are consecutive, so that stamp is the marker's own
 stamp minus one and the region keeps no stamp register. The phases, fine
 codes and ToT counts go along as they stand, the counts without the step of
-the marker cycle. Pixels whose pulse is still high at the marker, and that
-have no new hit in that cycle, are flagged (``o_continue``), and the buffer
-lets them write their final ToT later. A pulse ends (``o_done``) in the first
-cycle its pixel is low, when it saturates, or when a new hit of the pixel
-comes. The per-pixel code register holds the code from the hit until the
-record closes, up to nine cycles, and a hit on the marker itself loads it
-only after the closing record has taken the old value.
+the marker cycle. Pixels whose pulse is still high at the marker, or starts
+there after a wait, and that have no new hit in that cycle, are flagged
+(``o_continue``), and the buffer lets them write their final ToT later. A
+pulse ends (``o_done``) in the first cycle its pixel is low, when it
+saturates, or when a new hit of the pixel comes. The per-pixel code register
+holds the code from the hit until the record closes, up to nine cycles, and
+a hit on the marker itself loads it only after the closing record has taken
+the old value.
 
 Before the first marker after reset no hit counts. The TTC sends the first
 marker for crossing 1, so crossing 0 is never recorded. Hits count from the
@@ -149,8 +170,9 @@ Region contract, in cycles as the region sees them:
 * Reset clears the synchronizer and the conversion register, so the sample
   of a reset cycle reads low and a conversion in a reset cycle is lost. A
   conversion in the first cycle after reset is a hit if the first marker
-  comes in that cycle or the next. Its ToT is 0, because its hit is dated to
-  the last reset cycle.
+  comes in that cycle or the next. Its hit is dated to the last reset cycle,
+  whose sample reads low, so a pulse that is high in the first cycle after
+  reset counts for it as one that starts in ``e + 1``.
 * ``i_ctrl.inject`` in cycle ``m`` gives ``o_inject`` in cycle ``m + 1`` on
   enabled pixels.
 * ``o_overflow`` and ``o_hitor`` (one bit per line) are pulses one cycle after
@@ -186,17 +208,17 @@ Register             Bits                       FINE_W 4   FINE_W 6
 ``fine_mem``         ``16 FINE_W BUFFER_DEPTH`` 768        1,152
 ``record_fine_r``    ``16 FINE_W``              64         96
 Added                                           960        1,440
-Region total                                    3,158      3,638
+Region total                                    3,174      3,654
 ==================== ========================== ========== ==========
 
 The totals are Yosys flop counts of ``sgr_region`` at BUFFER_DEPTH 12 and
-MAX_LATENCY 511, against 2,198 without fine time, so a region grows by 44%
-at FINE_W 4 and 65% at FINE_W 6 (7.4 M and 11.1 M flops over the 7,680
-regions). The code pin register cannot be dropped. A code taken straight
-from the pins into the per-pixel register would be overwritten by the next
-crossing's conversion one cycle before the closing marker stores it, and
-whether a conversion opens a new crossing is known only one cycle after it
-arrives.
+MAX_LATENCY 511. They include the 16 flops of ``waiting_r``. Without fine
+time the region would have 2,214, so fine time grows it by 43% at FINE_W 4
+and 65% at FINE_W 6 (7.4 M and 11.1 M flops over the 7,680 regions). The
+code pin register cannot be dropped. A code taken straight from the pins
+into the per-pixel register would be overwritten by the next crossing's
+conversion one cycle before the closing marker stores it, and whether a
+conversion opens a new crossing is known only one cycle after it arrives.
 
 A closing crossing takes the lowest free entry. The allocation looks at the
 free set as it stands at the start of the marker cycle, so an entry freed by

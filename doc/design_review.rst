@@ -494,8 +494,36 @@ as well and held.
        at ``FINE_W`` 6, and ``sgr_column`` stops the elaboration of any build
        whose FIFO would reach 4,096 bits.
      - ``make synth``, outside ``make test``, which synthesizes the blocks
-       that depend on ``FINE_W`` at 4 and again at 6. It gives the region
-       3,158 and 3,638 flops, against 2,198 without fine time. The FIFO check
+       that depend on ``FINE_W`` at 4 and again at 6. It gave the region
+       3,158 and 3,638 flops, against 2,198 without fine time, and the ToT
+       wait register of the next row adds 16 to both. The FIFO check
        runs in every build at ``FINE_W`` 6, among them
        ``column.column_rows80_fine6`` and the ``FINE_W`` 6 builds of
        ``make elab``.
+   * - A hit whose edge falls in the first synchronizer flop's setup window
+       converts in ``e + 1`` and is dated to ``e``, but its synchronized
+       discriminator is still low in ``e``. The region tracked only pulses
+       that were high in ``e``, so such a hit got ToT 0 however long its
+       pulse. In silicon that is a fixed fraction of all hits, and every
+       injected hit whose injection phase puts the edge in the window.
+     - high
+     - The pulse of a hit that is low in ``e`` is the run of high cycles that
+       starts in ``e + 1``, and a hit low in both cycles has ToT 0. The front
+       end holds such a hit for one cycle in ``waiting_r`` and tracks it from
+       ``e + 1``. When ``e + 1`` is the next crossing's marker, that cycle
+       counts and the pulse is handed to the buffer as continuing, so it keeps
+       its ToT pointer. A hit of the same pixel in ``e + 1`` cancels the wait
+       and takes the pulse. ``a_wait_only_after_hit`` checks that a waiting
+       pixel is never tracked and always has its hit in the current record.
+     - All ten ``region`` unit runs (``FINE_W`` 1, 4 and 6), which pass. They
+       check pulses first high in ``e + 1`` of 1, 8, 9, 10 and 140 cycles at
+       phases 0, 4 and 8, a hit of the next crossing dated to ``e + 1``, a
+       second conversion in ``e + 1``, a clear in ``e + 1`` and a conversion
+       in the first cycle after reset against hand-worked records. Random
+       traffic converts 10% of edges in their first high cycle and is
+       checked against the testbench's model. The new directed cases fail on
+       the front end without the wait, except the clear, which drops the hit
+       under either rule. The top-level ``fine_timing_4x4``,
+       ``fine_timing_8x4_d4_l63_f1`` and ``fine_timing_4x8_4lanes_f6`` runs
+       cover the rule at the ports once their cases and the reference model
+       follow it. They were not run on this fix.
