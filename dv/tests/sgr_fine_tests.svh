@@ -601,12 +601,12 @@ endfunction
 
 // One round. The old masks are loaded, the new ones written into the chains,
 // and the load goes out as the next command frame, decoded in cycle d. The
-// new masks apply from date d + 9, which falls in crossing X at phase q, and
-// every case sits in X (one also in X + 1), each on its own pixel and region.
-// A case needs dates of X on both sides of d + 9, so q must not be 0.
-// Beside each case is the number of hits that the rules give it.
-task automatic mask_round(int unsigned latency, ref int unsigned counts[$], output longint first,
-                          output longint last);
+// new masks apply from date d + 9, which falls in crossing X at phase q. The
+// cases sit in X - 1, X and X + 1, each on its own pixel and region. Which
+// of them make a hit depends on q, and expected_hits decides it from the
+// rules. At q = 0 the load falls on the crossing boundary, so the cases that
+// start at phase 0 of X are after the load from their first date on.
+task automatic mask_round(int unsigned latency, output longint first, output longint last, output int unsigned q);
   region_config_t layout[];
   int unsigned pixels[$];
   bit [15:0] old_mask = '0;
@@ -616,9 +616,9 @@ task automatic mask_round(int unsigned latency, ref int unsigned counts[$], outp
   longint unsigned decode;
   longint unsigned boundary;
   longint unsigned start;
+  longint unsigned after_load;
   longint next;
   longint x;
-  int unsigned q;
   int gpulse = -1;
   timing_case_t tc;
 
@@ -647,67 +647,65 @@ task automatic mask_round(int unsigned latency, ref int unsigned counts[$], outp
   boundary = decode + LOAD_DATE_DELAY;
   x = crossing_of_cycle(boundary);
   q = phase_of_cycle(boundary);
-  if (q == 0) fail("the load applies from phase 0, so no crossing holds dates on both sides of it");
   start = boundary - q;
   timing_crossing = x;
+
+  // At q = 0 the edge at phase 0 converts in d + 10, so the later
+  // conversions of its pixel start a cycle after that instead of sharing
+  // its pulse.
+  after_load = boundary + ((q == 0) ? 2 : 1);
+
   u_cmd.send_gpulse(5'b00100);
   for (int cx = 0; cx < REGION_COLS; cx++)
     for (int cy = 0; cy < REGION_ROWS; cy++)
       for (int p = 0; p < 16; p++) u_fe.set_mask_from(cx, cy, p, new_mask[p], boundary);
   pixcfg.load();
 
-  // masked before the load, a masked edge and a conversion of the same
-  // crossing after it, which is the pixel's hit with its own code and a ToT
-  // from its own date
-  tc = mask_case("masked edge in phase 0, conversion after the load clears the mask", slot++, pixels[0], 1'b1,
-                 1'b0, boundary);
+  // masked before the load, an edge at phase 0 of X and a conversion later in X
+  tc = mask_case("edge in phase 0, conversion after the load clears the mask", slot++, pixels[0], 1'b1, 1'b0,
+                 boundary);
   add_pulse(tc, start, 30);
-  add_conversion(tc, boundary + 1 + $urandom_range(8 - q));
+  add_conversion(tc, after_load + $urandom_range(start + 9 - after_load));
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
-  tc = mask_case("masked conversion in d + 9", slot++, pixels[1], 1'b1, 1'b0, boundary);
+  // conversions exactly at the load, the mask cleared
+  tc = mask_case("conversion in d + 9, the load clears the mask", slot++, pixels[1], 1'b1, 1'b0, boundary);
   add_conversion(tc, decode + 9);
   timing_cases.push_back(tc);
-  counts.push_back(0);
 
-  tc = mask_case("edge converting in d + 10 after the load clears the mask", slot++, pixels[2], 1'b1, 1'b0,
-                 boundary);
+  tc = mask_case("edge converting in d + 10, the load clears the mask", slot++, pixels[2], 1'b1, 1'b0, boundary);
   add_pulse(tc, decode + 9, 20);
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
-  tc = mask_case("masked conversion in d + 9, conversion in d + 10", slot++, pixels[3], 1'b1, 1'b0, boundary);
+  tc = mask_case("conversions in d + 9 and d + 10, the load clears the mask", slot++, pixels[3], 1'b1, 1'b0,
+                 boundary);
   add_conversion(tc, decode + 9);
   add_conversion(tc, decode + 10);
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
-  // unmasked before the load, a hit and masked conversions in its crossing
-  // and the next, which neither make a hit nor end its count
-  tc = mask_case("hit in phase 0, masked conversions in its crossing and the next", slot++, pixels[4], 1'b0, 1'b1,
-                 boundary);
+  // unmasked before the load, an edge at phase 0 of X and conversions later
+  // in X and in X + 1
+  tc = mask_case("edge in phase 0, conversions in its crossing and the next after the load sets the mask", slot++,
+                 pixels[4], 1'b0, 1'b1, boundary);
   add_pulse(tc, start, 40);
-  add_conversion(tc, boundary + 1 + $urandom_range(8 - q));
+  add_conversion(tc, after_load + $urandom_range(start + 9 - after_load));
   add_conversion(tc, start + 10 + $urandom_range(8));
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
-  tc = mask_case("edge converting in d + 9 before the load sets the mask", slot++, pixels[5], 1'b0, 1'b1, boundary);
+  // conversions exactly at the load, the mask set
+  tc = mask_case("edge converting in d + 9, the load sets the mask", slot++, pixels[5], 1'b0, 1'b1, boundary);
   add_pulse(tc, decode + 8, 20);
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
-  tc = mask_case("edge converting in d + 10 after the load sets the mask", slot++, pixels[6], 1'b0, 1'b1, boundary);
+  tc = mask_case("edge converting in d + 10, the load sets the mask", slot++, pixels[6], 1'b0, 1'b1, boundary);
   add_pulse(tc, decode + 9, 20);
   timing_cases.push_back(tc);
-  counts.push_back(0);
 
-  tc = mask_case("edge converting in d + 9, masked conversion in d + 10", slot++, pixels[7], 1'b0, 1'b1, boundary);
+  tc = mask_case("edge converting in d + 9, conversion in d + 10, the load sets the mask", slot++, pixels[7], 1'b0,
+                 1'b1, boundary);
   add_pulse(tc, decode + 8, 30);
   add_conversion(tc, decode + 10);
   timing_cases.push_back(tc);
-  counts.push_back(1);
 
   for (int k = case_start; k < timing_cases.size(); k++) drive_case(timing_cases[k]);
   first = x - 1;
@@ -724,24 +722,14 @@ task automatic mask_round(int unsigned latency, ref int unsigned counts[$], outp
            boundary, x, q);
 endtask
 
-// Directed cases of a mask load inside a crossing, with the mode on. The
-// test works out each pixel's hits from the rules of Hit timing and Pixel
-// configuration and checks them in the received events and in the front-end
-// model's list, and the model check runs as well. The nibble phase sets the
-// phase of d + 9 (phase 1 at nibble phase 0, phase 8 at nibble phase 7).
-task automatic test_fine_mask();
-  int unsigned latency = (MAX_LATENCY < 100) ? MAX_LATENCY : 100;
-  int unsigned rounds = 3;
-  int unsigned nibble_phase = 0;
-  int unsigned counts[$];
+// One reset epoch of mask rounds at one nibble phase, checked on its own.
+// Returns the phase of d + 9 in its rounds.
+task automatic fine_mask_epoch(int unsigned nibble_phase, int unsigned rounds, int unsigned latency,
+                               output int unsigned q);
   timing_hit_t hits[$];
   longint first;
   longint round_first;
   longint last;
-  void'($value$plusargs("rounds=%d", rounds));
-  void'($value$plusargs("latency=%d", latency));
-  void'($value$plusargs("nibble_phase=%d", nibble_phase));
-  setup = $sformatf("%s latency %0d nibble phase %0d", setup, latency, nibble_phase);
 
   u_cmd.set_nibble_phase(nibble_phase);
   calib_reset();
@@ -752,20 +740,14 @@ task automatic test_fine_mask();
 
   timing_cases.delete();
   for (int round = 0; round < int'(rounds); round++) begin
-    mask_round(latency, counts, round_first, last);
+    mask_round(latency, round_first, last, q);
     if (round == 0) first = round_first;
     wait_crossing(last + latency + 20);
   end
   read_counters();
   drain();
 
-  foreach (timing_cases[k]) begin
-    int unsigned listed = hits.size();
-    expected_hits(timing_cases[k], hits);
-    if (hits.size() - listed != counts[k])
-      fail($sformatf("%s: the rules give %0d hits, the case was written for %0d", timing_cases[k].name,
-                     hits.size() - listed, counts[k]));
-  end
+  foreach (timing_cases[k]) expected_hits(timing_cases[k], hits);
   check_front_end_hits(hits);
   check_epoch();
   check_timing_hits(hits, first, last);
@@ -774,7 +756,39 @@ task automatic test_fine_mask();
   // the counter replies of the model check are behind us
   reply_cursor = u_rx.services.size();
   expect_no_errors();
-  $display("fine_mask: %0d cases, %0d hits checked", timing_cases.size(), hits.size());
+  $display("fine_mask: nibble phase %0d, load at phase %0d, %0d cases, %0d hits checked", nibble_phase, q,
+           timing_cases.size(), hits.size());
+endtask
+
+// Directed cases of a mask load inside a crossing, with the mode on, at each
+// nibble phase in its own reset epoch. The nibble phase p puts d + 9 at
+// phase p + 1 mod 9, so the nine epochs meet every phase of the load, and
+// +nibble_phase runs one of them. The test works out each pixel's hits from
+// the rules of Hit timing and Pixel configuration and checks them in the
+// received events and in the front-end model's list, and the model check
+// runs as well.
+task automatic test_fine_mask();
+  int unsigned latency = (MAX_LATENCY < 100) ? MAX_LATENCY : 100;
+  int unsigned rounds = 3;
+  int unsigned first_phase = 0;
+  int unsigned last_phase = PHASES - 1;
+  int unsigned nibble_phase;
+  bit met[PHASES] = '{default: 1'b0};
+  void'($value$plusargs("rounds=%d", rounds));
+  void'($value$plusargs("latency=%d", latency));
+  if ($value$plusargs("nibble_phase=%d", nibble_phase)) begin
+    first_phase = nibble_phase;
+    last_phase = nibble_phase;
+  end
+  setup = $sformatf("%s latency %0d nibble phases %0d to %0d", setup, latency, first_phase, last_phase);
+
+  for (int unsigned p = first_phase; p <= last_phase; p++) begin
+    int unsigned q;
+    fine_mask_epoch(p, rounds, latency, q);
+    met[q] = 1'b1;
+  end
+  if (first_phase == 0 && last_phase == PHASES - 1)
+    foreach (met[q]) if (!met[q]) fail($sformatf("no mask load met phase %0d", q));
   check_link_clean();
 endtask
 
