@@ -1217,11 +1217,22 @@ package sgr_model_pkg;
           change.value = regs[addr];
           if (addr == 2) begin
             ctrl_changes.push_back(change);
+            ctrl_order();
             if (regs[2][2] != prbs) set_prbs(regs[2][2], decode);
           end
           if (addr == 5) selftrig_changes.push_back(change);
         end
       endcase
+    endfunction
+
+    // Every event gets the CTRL history in this order, and the fine-flag
+    // check takes the last write in force, so a write must follow the one
+    // before it.
+    function void ctrl_order();
+      int last = ctrl_changes.size() - 1;
+      if (last > 0 && ctrl_changes[last].cycle <= ctrl_changes[last-1].cycle)
+        errors.push_back($sformatf("CTRL writes out of order, cycle %0d after %0d", ctrl_changes[last].cycle,
+                                   ctrl_changes[last-1].cycle));
     endfunction
 
     function void set_prbs(bit on, longint unsigned decode);

@@ -146,9 +146,6 @@ package sgr_scoreboard_pkg;
         else other = 1;
         foreach (exp.fine_write_cycle[n]) begin
           longint unsigned at = exp.fine_write_cycle[n] + FINE_WRITE_DELAY;
-          if (n > 0 && exp.fine_write_cycle[n] <= exp.fine_write_cycle[n-1])
-            fail(got.header_cycle, $sformatf("model: CTRL writes out of order, cycle %0d after %0d",
-                                             exp.fine_write_cycle[n], exp.fine_write_cycle[n-1]));
           if (at <= lo || at > hi) continue;
           if (fine_in_force(exp, at) != got.fine) other = 1;
           else if (!found) begin
