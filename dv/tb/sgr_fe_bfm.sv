@@ -409,8 +409,7 @@ module sgr_fe_bfm
       automatic longint unsigned due[$];
       foreach (mask_changes[date]) if (date < now_cycle) due.push_back(date);
       foreach (due[n]) begin
-        automatic bit pixels[int] = mask_changes[due[n]];
-        foreach (pixels[index]) masked[index] = pixels[index];
+        foreach (mask_changes[due[n]][index]) masked[index] = mask_changes[due[n]][index];
         mask_changes.delete(due[n]);
       end
     end
