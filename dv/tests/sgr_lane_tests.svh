@@ -128,6 +128,19 @@ function automatic void slot_of_logical(longint unsigned number, int unsigned la
   slot = ordinal + 1 + ordinal / 255;
 endfunction
 
+// Moves the strobe rhythm earlier by the given number of cycles, with one
+// early strobe a crossing, each at most 7 cycles early
+task automatic strobe_shift(int unsigned shift);
+  while (shift > 0) begin
+    int unsigned step = (shift > 7) ? 7 : shift;
+    longint current;
+    early_strobe(9 - step);
+    current = crossing;
+    shift -= step;
+    while (crossing == current) tick();
+  end
+endtask
+
 // Reads in every frame up to one whose reply meets the FIFO in the fill cycle
 // of a service frame on a lane above 0, while the FIFO is full. Whether that
 // read finds the FIFO full depends on the lane of the service frame. The
@@ -172,14 +185,7 @@ task automatic aim_read_at_service(int unsigned ratio, output bit aimed);
   frames = int'((target - decode + 35) / 36);
   shift = int'(decode + 64'(36 * frames) - target);
   for (int n = 0; n <= int'(frames); n++) read_reg(random_read_address());
-  while (shift > 0) begin
-    int unsigned step = (shift > 7) ? 7 : shift;
-    longint current;
-    early_strobe(9 - step);
-    current = crossing;
-    shift -= step;
-    while (crossing == current) tick();
-  end
+  strobe_shift(shift);
   u_cmd.wait_idle();
   tick();
   expect_model(u_cmd.log[u_cmd.log.size()-1].decode_cycle == target,
@@ -352,14 +358,7 @@ task automatic pixcfg_trial(int unsigned kind, int unsigned offset, int unsigned
   u_cmd.send_read(5'h07);
 
   // one early strobe per crossing, from the crossing of the activity's decode on
-  while (shift > 0) begin
-    int unsigned step = (shift > 7) ? 7 : shift;
-    longint current;
-    early_strobe(9 - step);
-    current = crossing;
-    shift -= step;
-    while (crossing == current) tick();
-  end
+  strobe_shift(shift);
   if (kind >= 2) begin
     wait_crossing(target_crossing + 4 - latency - 3);
     flood_crossing(target_crossing + 4 - latency);
