@@ -165,6 +165,12 @@ package sgr_model_pkg;
     int unsigned hits;
     exp_record_t records[$];
     loose_hit_t loose[$];
+    // Earliest cycle in which the encoder can take the header of an external
+    // trigger's event. That is its decision cycle, d + 4 + k for the k-th
+    // trigger of its frame (d + 4 where an internal trigger of the frame
+    // leaves k open), or for an event queued in PRBS mode the decode of the
+    // write that ends the mode.
+    longint unsigned earliest_take;
     // CTRL writes known when the event settles, each with its bit 5
     longint unsigned fine_write_cycle[$];
     bit fine_write_value[$];
@@ -1360,6 +1366,11 @@ package sgr_model_pkg;
       if (external && internal && ev.selected != s)
         errors.push_back($sformatf("internal trigger at crossing %0d selects %0d, the latency %0d", t, s, latency));
       ev.decode_cycle = decode;
+      ev.earliest_take = 0;
+      if (external) begin
+        ev.earliest_take = decode + QUEUE_DECISION_DELAY;
+        if (!prbs && k < decision_lo.size() && decision_lo[k] > ev.earliest_take) ev.earliest_take = decision_lo[k];
+      end
       ev.latency = latency;
       ev.count = 32'(ev.selected - base);
       ev.tag = external ? tag : 6'd0;
@@ -1902,6 +1913,10 @@ package sgr_model_pkg;
       if (events[k].settled) return;
       done = (k + 1 < headers.size()) ? headers[k+1] : NEVER;
       events[k].settled = 1;
+      if (events[k].external && events[k].in_prbs) begin
+        longint unsigned resume = prbs_end_from(events[k].decode_cycle);
+        if (resume != NEVER && resume > events[k].earliest_take) events[k].earliest_take = resume;
+      end
       events[k].fine_write_cycle.delete();
       events[k].fine_write_value.delete();
       foreach (ctrl_changes[n]) begin

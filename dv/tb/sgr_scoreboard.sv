@@ -8,10 +8,10 @@ package sgr_scoreboard_pkg;
 
   // A CTRL write decoded in d reaches the encoder in d + 2, a header frame is
   // filled at least 2 cycles after its take, and the tenth event word before
-  // it at least 1 cycle before. An external trigger is decided no sooner
-  // than QUEUE_DECISION_DELAY cycles after its frame's decode, and its header
-  // cannot be taken before that. Where the testbench sees the framer, a
-  // header enters it at least 1 cycle after its take.
+  // it at least 1 cycle before. The header of an external trigger's event is
+  // not taken before the earliest cycle that the model gives for it. Where
+  // the testbench sees the framer, a header enters it at least 1 cycle after
+  // its take.
   localparam longint unsigned FINE_WRITE_DELAY = 2;
   localparam longint unsigned FINE_HEADER_LEAD = 2;
   localparam longint unsigned FINE_ENTRY_LEAD = 1;
@@ -67,6 +67,7 @@ package sgr_scoreboard_pkg;
     int unsigned fine_events = 0;
     int unsigned fine_either = 0;
     int unsigned fine_records = 0;
+    longint unsigned fine_narrowest = 64'hFFFF_FFFF_FFFF_FFFF;
 
     function new(string setup, int unsigned seed);
       this.setup = setup;
@@ -129,7 +130,7 @@ package sgr_scoreboard_pkg;
       end
       if (got.tenth_known && frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG > lo)
         lo = frame_fill(got.tenth_port_cycle, got.tenth_lane) + FINE_TENTH_LAG;
-      if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY > lo) lo = exp.decode_cycle + QUEUE_DECISION_DELAY;
+      if (exp.external && exp.earliest_take > lo) lo = exp.earliest_take;
 
       // upper bounds, from the header frame's fill and its entry into the framer
       if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - FINE_HEADER_LEAD;
@@ -137,6 +138,8 @@ package sgr_scoreboard_pkg;
       if (lo > hi) begin
         fail(got.header_cycle, $sformatf("%s header must be taken from cycle %0d on and by cycle %0d, which no cycle fits",
                                          what, lo, hi));
+      end else if (hi - lo + 1 < fine_narrowest) begin
+        fine_narrowest = hi - lo + 1;
       end
 
       // candidates: lo itself and every cycle in which a write reaches the encoder
@@ -453,9 +456,10 @@ package sgr_scoreboard_pkg;
     endfunction
 
     function void summary();
-      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut; %0d events and %0d records with fine codes, %0d events that may take either format",
+      $display("scoreboard [%s seed %0d]: %0d events, %0d records, %0d replies checked, %0d reads dropped; %0d dropped, %0d incomplete, %0d overflow, %0d cut; %0d events and %0d records with fine codes, %0d events that may take either format, fewest take cycles %0d",
                setup, seed, events_checked, records_checked, replies_checked, replies_dropped, dropped_seen,
-               incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records, fine_either);
+               incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records, fine_either,
+               (fine_narrowest == 64'hFFFF_FFFF_FFFF_FFFF) ? 0 : fine_narrowest);
     endfunction
 
   endclass
