@@ -721,10 +721,10 @@ every ``sgr_column`` below it, so the two refused top-level runs expect both
 messages (``sgr_top: FINE_W 7 is outside 1 to 6`` and the same from
 ``sgr_column``). Verilator prints the column's first. The column unit has its
 own ``fine0_refused`` and ``fine7_refused``, which expect the column's
-message alone. At ``FINE_W`` 0 the build also stops on the zero-width part
-selects and casts that the parameter makes in the RTL and the testbench, and
-Verilator reports those beside the range errors. Both runs at 0 are
-therefore listed in ``dv/known_failures``.
+message alone. At ``FINE_W`` 0 the part selects and casts of the fine codes
+would have zero width and stop the build with errors of their own, so the
+matrix, column, hit encoder and testbench take those widths from ``FINE_W``
+with a floor of one bit. The build then stops on the range errors alone.
 
 Parameter corners
 ~~~~~~~~~~~~~~~~~

@@ -21,6 +21,10 @@ module sgr_fe_bfm
   localparam int unsigned PHASES = 9;
   localparam int unsigned TOT_MAX = 15;
 
+  // Never below one bit, so that a FINE_W 0 build stops on the design's range
+  // checks alone
+  localparam int unsigned FINE_SLICE_W = (FINE_W > 0) ? FINE_W : 1;
+
   // Hits of the driven conversions, in conversion order. A hit is dated one
   // cycle before its conversion pulse and carries the code driven with it.
   tb_hit_t hits[$];
@@ -344,7 +348,8 @@ module sgr_fe_bfm
         automatic int earlier = -1;
         foreach (converting[k]) if (converting[k].index == index) earlier = k;
         tdc_hit_next[index] = 1'b1;
-        tdc_code_next[FINE_W*index+:FINE_W] = FINE_W'(conversions[next_cycle][n].code);
+        tdc_code_next[FINE_SLICE_W*index+:FINE_SLICE_W] =
+            FINE_SLICE_W'(conversions[next_cycle][n].code);
         if (earlier >= 0) converting.delete(earlier);
         else pulsed.push_back(index);
         converting.push_back(conversions[next_cycle][n]);

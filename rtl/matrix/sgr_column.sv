@@ -46,6 +46,10 @@ module sgr_column
   localparam int unsigned CTRL_W = $bits(matrix_ctrl_t);
   localparam int unsigned ROW_INDEX_W = (REGION_ROWS > 1) ? $clog2(REGION_ROWS) : 1;
 
+  // Region code slice, never narrower than one bit per pixel, so that a
+  // FINE_W 0 build stops on its range check alone
+  localparam int unsigned REGION_CODE_W = REGION_PIXELS * ((FINE_W > 0) ? FINE_W : 1);
+
   // Extra cycles we allow a region beyond its request timing, so a region
   // that settles o_req a little late still reads correctly.
   localparam int unsigned REQ_MARGIN = 2;
@@ -227,7 +231,7 @@ module sgr_column
         .i_ctrl        (group_ctrl[row/CTRL_GROUP_ROWS]),
         .i_disc        (i_disc[row*REGION_PIXELS+:REGION_PIXELS]),
         .i_tdc_hit     (i_tdc_hit[row*REGION_PIXELS+:REGION_PIXELS]),
-        .i_tdc_code    (i_tdc_code[row*REGION_PIXELS*FINE_W+:REGION_PIXELS*FINE_W]),
+        .i_tdc_code    (i_tdc_code[row*REGION_CODE_W+:REGION_CODE_W]),
         .o_inject      (o_inject[row*REGION_PIXELS+:REGION_PIXELS]),
         .i_read_slot   (segment_slot[SEGMENT]),
         .o_req         (region_req[row]),

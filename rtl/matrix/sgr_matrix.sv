@@ -39,6 +39,10 @@ module sgr_matrix
   localparam int unsigned SUM_LATENCY = SUMMARY_DELAY - COLUMN_SUMMARY_DELAY;
   localparam int unsigned COLUMN_PIXELS = REGION_ROWS * REGION_PIXELS;
 
+  // Column code slice, never narrower than one bit per pixel, so that a
+  // FINE_W 0 build stops on the columns' range check alone
+  localparam int unsigned COLUMN_CODE_W = COLUMN_PIXELS * ((FINE_W > 0) ? FINE_W : 1);
+
   logic [REGION_COLS-1:0][COL_COUNT_W-1:0] column_overflows;
   logic [REGION_COLS-1:0][HITOR_LINES-1:0] column_hitor;
   logic [HITOR_LINES-1:0] hitor_any;
@@ -64,7 +68,7 @@ module sgr_matrix
         .i_ctrl       (i_ctrl),
         .i_disc       (i_disc[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
         .i_tdc_hit    (i_tdc_hit[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
-        .i_tdc_code   (i_tdc_code[column*COLUMN_PIXELS*FINE_W+:COLUMN_PIXELS*FINE_W]),
+        .i_tdc_code   (i_tdc_code[column*COLUMN_CODE_W+:COLUMN_CODE_W]),
         .o_inject     (o_inject[column*COLUMN_PIXELS+:COLUMN_PIXELS]),
         .o_cfg_dout   (o_cfg_dout[column]),
         .o_valid      (o_col_valid[column]),

@@ -39,7 +39,12 @@ module sgr_hit_encoder
   localparam int unsigned TAIL_W = PHASE_CODE_W + NIBBLES_W;
   localparam int unsigned TAIL_LENGTH_W = $clog2(TAIL_W + 1);
   localparam int unsigned FINE_CODE_W = REGION_PIXELS * FINE_W;
-  localparam int unsigned FINE_LENGTH_W = $clog2(FINE_CODE_W + 1);
+
+  // Never below one bit, so that a FINE_W 0 build stops on the top's range
+  // check alone and not on zero-width casts in the fine compactor and length
+  localparam int unsigned FINE_PACK_W = (FINE_W > 0) ? FINE_W : 1;
+  localparam int unsigned FINE_LENGTH_W = $clog2(REGION_PIXELS * FINE_PACK_W + 1);
+
   localparam int unsigned PLAIN_W = HEAD_W + TAIL_W;
   localparam int unsigned OFFSET_W = $clog2(PLAIN_W + 1);
   localparam int unsigned RECORD_W = PLAIN_W + FINE_CODE_W;
@@ -205,7 +210,7 @@ module sgr_hit_encoder
   );
 
   sgr_encoder_compact #(
-      .NIBBLE_W(FINE_W)
+      .NIBBLE_W(FINE_PACK_W)
   ) u_fine_compact (
       .i_clk    (i_clk),
       .i_enable (front_advance),

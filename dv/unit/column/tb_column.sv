@@ -19,6 +19,10 @@ module tb_column;
   localparam int unsigned PTR_RANGE = 2 * SLOTS;
   localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * REGION_PIXELS;
 
+  // Never below one bit, so that a FINE_W 0 build stops on the column's range
+  // check alone
+  localparam int unsigned FINE_SLICE_W = (FINE_W > 0) ? FINE_W : 1;
+
   typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
 
   typedef struct packed {
@@ -137,8 +141,9 @@ module tb_column;
       assign disc[(column*REGION_ROWS+row)*REGION_PIXELS+:REGION_PIXELS] = identity(column, row);
       assign tdc_hit[(column*REGION_ROWS+row)*REGION_PIXELS+:REGION_PIXELS] = ~identity(column, row);
       for (genvar pixel = 0; pixel < REGION_PIXELS; pixel++) begin : g_identity_code
-        assign tdc_code[((column*REGION_ROWS+row)*REGION_PIXELS+pixel)*FINE_W+:FINE_W] =
-            FINE_W'(identity_code(column, row, pixel));
+        localparam int unsigned PIXEL_INDEX = (column * REGION_ROWS + row) * REGION_PIXELS + pixel;
+        assign tdc_code[PIXEL_INDEX*FINE_SLICE_W+:FINE_SLICE_W] =
+            FINE_SLICE_W'(identity_code(column, row, pixel));
       end
     end
   end
@@ -445,7 +450,7 @@ module tb_column;
             for (int unsigned pixel = 0; pixel < n_pixels; pixel++) begin
               if (expected.record.data.hitmap[pixel]) begin
                 codes[pixel] = FINE_W_MAX'($urandom() & ((1 << FINE_W) - 1));
-                expected.fine[pixel] = FINE_W'(codes[pixel]);
+                expected.fine[pixel] = FINE_SLICE_W'(codes[pixel]);
               end
             end
             script_record[region_key(column, row, int'(stamp))] = expected.record.data;

@@ -42,6 +42,10 @@ module sgr_region
     logic [REGION_PIXELS-1:0][FINE_W_MAX-1:0] fine;
   } entry_t;
 
+  // Never below one bit, so that a FINE_W 0 build stops on the column's range
+  // check alone
+  localparam int unsigned FINE_CAST_W = (FINE_W > 0) ? FINE_W : 1;
+
   entry_t matched_q[$];
   logic [7:0] req_pipe;
   logic [PIXCFG_REGION_BITS-1:0] chain;
@@ -91,9 +95,10 @@ module sgr_region
         stub_errors++;
       end
       for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
-        if (i_tdc_code[pixel] !== FINE_W'(identity_code(column, row, pixel))) begin
+        if (i_tdc_code[pixel] !== FINE_CAST_W'(identity_code(column, row, pixel))) begin
           $error("stub col %0d row %0d: i_tdc_code of pixel %0d is %h, expected %h at cycle %0d",
-                 column, row, pixel, i_tdc_code[pixel], FINE_W'(identity_code(column, row, pixel)), cycle);
+                 column, row, pixel, i_tdc_code[pixel],
+                 FINE_CAST_W'(identity_code(column, row, pixel)), cycle);
           stub_errors++;
         end
       end
@@ -123,7 +128,7 @@ module sgr_region
       read_phase <= {$urandom(), $urandom()};
       read_tot <= {$urandom(), $urandom()};
       for (int unsigned pixel = 0; pixel < REGION_PIXELS; pixel++) begin
-        read_fine[pixel] <= FINE_W'($urandom());
+        read_fine[pixel] <= FINE_CAST_W'($urandom());
       end
       o_record_valid <= read_valid;
       o_record_phase <= read_phase;
@@ -154,11 +159,11 @@ module sgr_region
               if (matched_q[0].data.hitmap[pixel]) begin
                 read_phase[pixel] <= matched_q[0].data.phase[pixel];
                 read_tot[pixel] <= matched_q[0].data.tot[pixel];
-                read_fine[pixel] <= FINE_W'(matched_q[0].fine[pixel]);
+                read_fine[pixel] <= FINE_CAST_W'(matched_q[0].fine[pixel]);
               end else begin
                 read_phase[pixel] <= PHASE_W'($urandom_range(15, PHASES));
                 read_tot[pixel] <= TOT_W'($urandom());
-                read_fine[pixel] <= FINE_W'($urandom());
+                read_fine[pixel] <= FINE_CAST_W'($urandom());
               end
             end
             void'(matched_q.pop_front());

@@ -430,13 +430,6 @@ None of these is a missing feature, a hang or a known data corruption.
 - In the long runs most of the simulation time goes to the region and
   column logic, and 15% to sampling the signals of the regions' concurrent
   assertions (a profile of `top.rate_48x40`).
-- At `FINE_W` 0 the build stops with the range errors of `sgr_top` and
-  `sgr_column`, and also with Verilator errors on zero-width casts and part
-  selects in the encoder, matrix, column and testbench. The refused runs
-  `top.fine0_refused_4x4` and `column.fine0_refused` accept the range errors
-  alone, so they fail and are listed in `dv/known_failures`. `FINE_W` 7 is
-  refused with the range errors alone (`top.fine7_refused_4x4`,
-  `column.fine7_refused`).
 - The top-level scoreboard accepts an event's fine flag if CTRL bit 5 had
   that value in some cycle in which the encoder may have taken its header,
   and in the `fine_switch` runs the specification's bounds leave at least
