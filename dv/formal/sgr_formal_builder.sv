@@ -1,8 +1,9 @@
 // Proof harness of the event builder. The environment issues data triggers,
 // their column counts, the queued events and the column readouts that the
-// counts promise. The fine codes of each column head are free, and its ToT
-// fields carry a copy of them, so every record brings its own reference
-// through the builder. The rest of the payload is zero.
+// counts promise. The hitmap of each column head is free, its fine codes are
+// free on the fired pixels and zero on the others, as the column sends them,
+// and its ToT fields carry a copy of the codes, so every record brings its own
+// reference through the builder. The rest of the payload is zero.
 module sgr_formal_builder
   import sgr_pkg::*;
 #(
@@ -21,6 +22,7 @@ module sgr_formal_builder
     input logic         [REGION_COLS-1:0]                                i_col_make,
     input logic         [REGION_COLS-1:0]                                i_col_advance,
     input logic         [REGION_COLS-1:0][        ROW_W-1:0]             i_col_row,
+    input hitmap_t      [REGION_COLS-1:0]                                i_col_hitmap,
     input logic         [REGION_COLS-1:0][REGION_PIXELS-1:0][FINE_W-1:0] i_col_codes,
     input logic                                                          i_item_ready
 );
@@ -78,6 +80,15 @@ module sgr_formal_builder
     return codes;
   endfunction
 
+  // Code bits of the fired pixels
+  function automatic fine_t fired_mask(input hitmap_t hitmap);
+    fine_t mask;
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      mask[p] = {FINE_W{hitmap[p]}};
+    end
+    return mask;
+  endfunction
+
   // Reference codes of a record, from its ToT copy
   function automatic fine_t codes_of(input col_record_t record);
     fine_t codes;
@@ -99,11 +110,12 @@ module sgr_formal_builder
       col_record[x].row = i_col_row[x];
       col_record[x].slot = col_slots_r[x][0];
       col_record[x].col = COL_W'(x);
+      col_record[x].data.hitmap = i_col_hitmap[x];
       col_position[x] = position_codes(col_record[x]);
       for (int p = 0; p < REGION_PIXELS; p++) begin
-        col_record[x].data.tot[p] = TOT_W'(i_col_codes[x][p] ^ col_position[x][p]);
+        col_fine[x][p] = i_col_hitmap[x][p] ? i_col_codes[x][p] : '0;
+        col_record[x].data.tot[p] = TOT_W'(col_fine[x][p] ^ col_position[x][p]);
       end
-      col_fine[x] = i_col_codes[x];
     end
   end
 
@@ -403,6 +415,10 @@ module sgr_formal_builder
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
           || group_codes == group_expected);
+    a_group_unfired :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
+          || (group_codes & ~fired_mask(group_record.data.hitmap)) == '0);
     a_item_fifo_fine :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(k) >= 32'(u_builder.u_item_fifo.count_r) || stored_item.kind != ENC_RECORD

@@ -210,12 +210,20 @@ module sgr_builder_merge
   // Assertions
 `ifndef SYNTHESIS
   logic enable_d_r;
+  hitmap_t unfired_coded;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_d_r <= 1'b0;
     end else begin
       enable_d_r <= i_enable;
+    end
+  end
+
+  // Fine codes of pixels that did not fire
+  always_comb begin
+    for (int unsigned p = 0; p < REGION_PIXELS; p++) begin
+      unfired_coded[p] = !o_record.data.hitmap[p] && (o_fine[p] != '0);
     end
   end
 
@@ -234,6 +242,8 @@ module sgr_builder_merge
     !(o_valid && i_ready && i_enable) || o_record.slot == i_slot);
   a_flush_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !drain_r || o_col_ready == '1);
+  a_unfired_fine_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || unfired_coded == '0);
 `endif
 
 endmodule

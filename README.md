@@ -437,9 +437,6 @@ None of these is a missing feature, a hang or a known data corruption.
   passed both `fine_switch` runs, tried on a copy. The encoder's unit runs
   (`encoder.backpressure`, `encoder.fine_wide`) and its assertion
   `a_header_flag` caught that fault.
-- `sgr_builder_merge` has no assertion that the fine codes of pixels that did
-  not fire are zero. The column zeroes them, and the column proof checks that
-  (`a_record_fine`), but the builder proof drives free codes on every pixel.
 - The builder proof carries its reference fine codes in the records' ToT
   fields, so a fault that moves the ToT and the codes of a record together is
   not seen, and it runs at `FINE_W` 2. In the column proof the stand-in

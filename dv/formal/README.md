@@ -90,6 +90,7 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
 | Event builder | Progress within a bound once every column has passed the slot | builder.prove | `a_event_progress`, `a_progress_bound` (harness, 40 cycles) | k-induction | 4 |
 | Event builder | Every record reaches the encoder with its own fine codes | builder.prove | `a_group_fine`, `a_item_fifo_fine`, `a_item_fine` (harness) | k-induction | 4 |
+| Event builder | A merged record carries zero fine codes on the pixels that did not fire | builder.prove | `a_unfired_fine_zero`, `a_group_unfired` (harness) | k-induction | 4 |
 | Command decoder | No trigger while unlocked | decoder.prove | `a_frame_when_locked` | k-induction | 12 |
 | Command decoder | No trigger from a frame with a corrupted symbol | decoder.prove | `a_trigger_from_good_frame` | k-induction | 12 |
 | Command decoder | Lock after 32 good sync frames, and never after fewer | decoder.prove | `a_lock_after_sync_run`, `a_lock_needs_sync_frames` | k-induction | 12 |
@@ -265,10 +266,12 @@ except the decoder's cover task.
   order, at most four in flight. Each column reads its slots in order, puts
   exactly the counted records (0 to 3) into a two-entry FIFO and passes a slot
   when its records are all in. A clear lasts at least 24 cycles and restarts
-  the slots. The fine codes of each column head are free in every cycle
-  (`i_col_codes`, FINE_W=2), and the record carries a copy of them in its ToT
-  fields, so every record brings its own reference through the builder. The
-  rest of the payload is zero. `a_group_fine`, `a_item_fifo_fine` and
+  the slots. The hitmap of each column head is free in every cycle
+  (`i_col_hitmap`), and so are the fine codes of its fired pixels
+  (`i_col_codes`, FINE_W=2). The codes of the other pixels are zero, as the
+  column's decode gives them. The record carries a copy of its codes in its
+  ToT fields, so every record brings its own reference through the builder.
+  The rest of the payload is zero. `a_group_fine`, `a_item_fifo_fine` and
   `a_item_fine` compare the codes of each record with its copy, so the solver
   can give any two pixels of a record, and any two records in flight,
   different codes. Before this the codes were row plus column plus pixel
