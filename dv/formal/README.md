@@ -323,6 +323,9 @@ the output register, the buffer writes a new entry's codes at the read index
 or reads the record at the write index, and the column decode gives every
 pixel the code of pixel 0. The swap of pixels 0 and 4 passed the builder
 proof with the codes it used before (row plus column plus pixel, modulo 4).
+Since the merge checks its output for codes on pixels that did not fire, the
+swap fails there first, when only one of the two pixels fired, so its row
+names `a_unfired_fine_zero` rather than `a_item_fifo_fine`.
 
 btormc does not say which cover it missed. When `decoder.cover` fails, sby
 lists all four covers as unreached and writes a trace for each one that was
@@ -374,3 +377,9 @@ same machine at a load of about 10. `run_formal.py --faults builder` caught
 all seven builder faults, the swap of pixels 0 and 4 and the row fault
 included, and with the old codes the swap was missed (the proof passed in
 68 s).
+
+The builder harness then took a free hitmap, with zero codes on the pixels
+that did not fire, and the merge its `a_unfired_fine_zero`. Only the builder
+tasks were run again, at a load of about 17. `run_formal.py builder` passed
+both (158 s for the proof, 7 s for the cover), and `run_formal.py --faults
+builder` caught all seven builder faults.
