@@ -1,8 +1,9 @@
 // Proof harness of the event builder. The environment issues data triggers,
 // their column counts, the queued events and the column readouts that the
 // counts promise. The row, payload and fine codes of each column head are
-// free, and one record, picked freely as it leaves its column, is watched
-// to the encoder port.
+// free, with zero codes on the pixels that did not fire as the column sends
+// them, and one record, picked freely as it leaves its column, is watched to
+// the encoder port.
 module sgr_formal_builder
   import sgr_pkg::*;
 #(
@@ -79,7 +80,9 @@ module sgr_formal_builder
       col_record[x].col = COL_W'(x);
       col_record[x].row = i_col_row[x];
       col_record[x].data = i_col_data[x];
-      col_fine[x] = i_col_codes[x];
+      for (int p = 0; p < REGION_PIXELS; p++) begin
+        col_fine[x][p] = i_col_data[x].hitmap[p] ? i_col_codes[x][p] : '0;
+      end
     end
   end
 
@@ -350,6 +353,16 @@ module sgr_formal_builder
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
           || entry.slot == current[SLOT_W-1:0]);
+
+    // Pixels that did not fire carry zero codes, as the column sends them
+    fine_t codes;
+    assign codes = stored[FINE_BITS-1:0];
+    for (genvar p = 0; p < REGION_PIXELS; p++) begin : g_unfired
+      a_group_unfired :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
+            || entry.data.hitmap[p] || codes[p] == '0);
+    end
   end
 
   // Watched record. A record leaves its column in the cycle of its pop,

@@ -430,13 +430,6 @@ None of these is a missing feature, a hang or a known data corruption.
 - In the long runs most of the simulation time goes to the region and
   column logic, and 15% to sampling the signals of the regions' concurrent
   assertions (a profile of `top.rate_48x40`).
-- At `FINE_W` 0 the build stops with the range errors of `sgr_top` and
-  `sgr_column`, and also with Verilator errors on zero-width casts and part
-  selects in the encoder, matrix, column and testbench. The refused runs
-  `top.fine0_refused_4x4` and `column.fine0_refused` accept the range errors
-  alone, so they fail and are listed in `dv/known_failures`. `FINE_W` 7 is
-  refused with the range errors alone (`top.fine7_refused_4x4`,
-  `column.fine7_refused`).
 - The top-level scoreboard accepts an event's fine flag if CTRL bit 5 had
   that value in some cycle in which the encoder may have taken its header,
   and in the `fine_switch` runs the specification's bounds leave at least
@@ -444,9 +437,6 @@ None of these is a missing feature, a hang or a known data corruption.
   passed both `fine_switch` runs, tried on a copy. The encoder's unit runs
   (`encoder.backpressure`, `encoder.fine_wide`) and its assertion
   `a_header_flag` caught that fault.
-- `sgr_builder_merge` has no assertion that the fine codes of pixels that did
-  not fire are zero. The column zeroes them, and the column proof checks that
-  (`a_record_fine`), but the builder proof drives free codes on every pixel.
 - The builder proof carries its reference fine codes in the records' ToT
   fields, so a fault that moves the ToT and the codes of a record together is
   not seen, and it runs at `FINE_W` 2. In the column proof the stand-in

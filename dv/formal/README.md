@@ -94,6 +94,7 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Event builder | The header count equals the records sent unless truncated | builder.prove | `a_header_count`, `a_counts_met` (harness) | k-induction | 4 |
 | Event builder | Progress within a bound once every column has passed the slot | builder.prove | `a_event_progress`, `a_progress_bound` (harness, 40 cycles) | k-induction | 4 |
 | Event builder | Every record reaches the encoder whole, with its own fine codes | builder.prove | `a_group_record`, `a_item_fifo_record`, `a_item_record` (harness) | k-induction | 4 |
+| Event builder | A merged record carries zero fine codes on the pixels that did not fire | builder.prove | `a_unfired_fine_zero`, `a_group_unfired` (harness) | k-induction | 4 |
 | Command decoder | No trigger while unlocked | decoder.prove | `a_frame_when_locked` | k-induction | 12 |
 | Command decoder | No trigger from a frame with a corrupted symbol | decoder.prove | `a_trigger_from_good_frame` | k-induction | 12 |
 | Command decoder | Lock after 32 good sync frames, and never after fewer | decoder.prove | `a_lock_after_sync_run`, `a_lock_needs_sync_frames` | k-induction | 12 |
@@ -274,7 +275,9 @@ except the decoder's cover task.
   when its records are all in. A clear lasts at least 24 cycles and restarts
   the slots. The row, hitmap, phases, ToT and fine codes of each column head
   are free in every cycle, which the builder allows because it takes a
-  record in the cycle of its pop. A free input picks one record as it is
+  record in the cycle of its pop. Only the codes of pixels that did not fire
+  are zero, as the column's decode gives them, and `a_group_unfired` keeps
+  them zero in the group FIFO for the induction. A free input picks one record as it is
   popped outside a clear and the drain cycle after it, and the harness
   follows it through the group FIFO and the item FIFO to the encoder port
   (`a_item_record`), where it must arrive with every field and code it left
