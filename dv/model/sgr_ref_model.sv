@@ -1625,8 +1625,9 @@ package sgr_model_pkg;
     // once, with a crossing within one of its own and any phase and ToT. A
     // pulse that is high in s keeps its crossing and phase, but its ToT is
     // free. A pulse is high in s when its ToT counts s, which is the phase-0
-    // cycle after those from its edge to s. A saturated pulse can last past
-    // its count unseen, so its ToT is free as well.
+    // cycle after those from its edge to s. A pulse that starts in the cycle
+    // after the edge's does not count the edge's cycle. A saturated pulse
+    // can last past its count unseen, so its ToT is free as well.
     function hit_timing_e strobe_window_timing(tb_hit_t hit, longint unsigned strobe);
       longint first = crossing_of(hit.cycle);
       longint starts;
@@ -1640,7 +1641,7 @@ package sgr_model_pkg;
 
       if (hit.cycle >= cut_short && hit.cycle <= next_strobe + PHASES - 1) return HIT_LOOSE;
       if (hit.cycle > strobe) return HIT_EXACT;
-      starts = crossing_of(strobe - 1) - first + ((cycle_of(first) == hit.cycle) ? 1 : 0);
+      starts = crossing_of(strobe - 1) - first + ((cycle_of(first) == hit.cycle && !hit.late_pulse) ? 1 : 0);
       if (longint'(hit.tot) > starts || hit.tot == 15) return HIT_TOT_FREE;
       return HIT_EXACT;
     endfunction

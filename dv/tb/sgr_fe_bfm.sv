@@ -43,6 +43,10 @@ module sgr_fe_bfm
   // Hits whose discriminator pulse is still running, so that their ToT counts
   int open_hit[int];
 
+  // Hits of this cycle whose pulse starts in the conversion's cycle. They
+  // join open_hit after this cycle's count, because their own cycle is low.
+  int starting_hit[int];
+
   // Last rising and falling cycle of each pixel's discriminator
   longint unsigned rose_at[int];
   longint unsigned fell_at[int];
@@ -60,6 +64,15 @@ module sgr_fe_bfm
   // a code for its conversion, or no conversion at all
   int unsigned edge_code[longint unsigned][int];
   bit edge_quiet[longint unsigned][int];
+
+  // Edges that convert in their first high cycle, as an edge inside the
+  // synchronizer's setup window does, so that the hit's own cycle is low
+  bit edge_early[longint unsigned][int];
+
+  // Per mille of scheduled edges that convert early. The choice has a
+  // generator of its own, so that the tests' random stream stays the same.
+  int unsigned early_permille = 0;
+  longint unsigned early_state = 64'hBB67_AE85_84CA_A73B;
 
   // Codes chosen for a pixel's next conversions, used before random ones
   int unsigned chosen_codes[int][$];
@@ -116,7 +129,12 @@ module sgr_fe_bfm
     o_tdc_code = '0;
     tdc_hit_next = '0;
     tdc_code_next = '0;
-    if ($value$plusargs("seed=%d", code_seed)) set_code_seed(code_seed);
+    if ($value$plusargs("seed=%d", code_seed)) begin
+      set_code_seed(code_seed);
+      early_state ^= longint'(code_seed) * 64'h9E37_79B9_7F4A_7C15;
+      if (early_state == 0) early_state = 1;
+    end
+    void'($value$plusargs("early_conversion_permille=%d", early_permille));
   end
 
   function automatic int unsigned pixel_index(int unsigned col, int unsigned row, int unsigned pixel);
@@ -154,7 +172,7 @@ module sgr_fe_bfm
 
   // Fine TDC codes. Every leading edge that the model drives, a scheduled
   // pulse or an injection answer, gets a conversion pulse one cycle after
-  // its first high cycle. Its code is, in order of preference: the code
+  // its first high cycle, or in it when the edge converts early. Its code is, in order of preference: the code
   // given with the pulse, the next code queued for the pixel with
   // queue_code, or a random one from the seed. A code stays on o_tdc_code
   // until the pixel's next conversion.
@@ -179,6 +197,14 @@ module sgr_fe_bfm
     return random_code();
   endfunction
 
+  function automatic bit random_early();
+    if (early_permille == 0) return 1'b0;
+    early_state ^= early_state << 13;
+    early_state ^= early_state >> 7;
+    early_state ^= early_state << 17;
+    return (early_state >> 32) % 1000 < early_permille;
+  endfunction
+
   // Directed conversions. A conversion pulse in cycle c on its own, with or
   // without a discriminator pulse around it, makes a hit of cycle c - 1
   // under the usual rules (one per pixel and crossing, masks, never in
@@ -201,14 +227,16 @@ module sgr_fe_bfm
     convert_at_cycle(pixel_index(col, row, pixel), cycle_of(crossing, phase), code);
   endtask
 
-  // Pulse whose leading edge gets a given code, or with quiet set no conversion
+  // Pulse whose leading edge gets a given code, or with quiet set no
+  // conversion. With early set the conversion comes in the first high cycle.
   task automatic pulse_with_code(int unsigned index, longint unsigned start, int unsigned length, int code = -1,
-                                 bit quiet = 1'b0);
+                                 bit quiet = 1'b0, bit early = 1'b0);
     /*verilator no_inline_task*/
     pulse_at_cycle(index, start, length);
     if (length == 0) return;
     if (quiet) edge_quiet[start][int'(index)] = 1'b1;
     else if (code >= 0) edge_code[start][int'(index)] = int'(code);
+    if (early) edge_early[start][int'(index)] = 1'b1;
   endtask
 
   task automatic pulse_at_cycle(int unsigned index, longint unsigned start, int unsigned length);
@@ -252,15 +280,16 @@ module sgr_fe_bfm
     return fell_at.exists(index) && fell_at[index] == now_cycle;
   endfunction
 
-  // A leading edge in the given cycle asks for a conversion in the next one
-  function automatic void leading_edge(int index, longint unsigned cycle);
+  // A leading edge in the given cycle asks for a conversion in the next one,
+  // or in the same one when it converts early
+  function automatic void leading_edge(int index, longint unsigned cycle, bit early = 1'b0);
     conversion_t conversion;
     rose_at[index] = cycle;
     if (edge_quiet.exists(cycle) && edge_quiet[cycle].exists(index)) return;
     conversion.index = index;
     if (edge_code.exists(cycle) && edge_code[cycle].exists(index)) conversion.code = edge_code[cycle][index];
     else conversion.code = next_code(index);
-    conversions[cycle+1].push_back(conversion);
+    conversions[cycle+(early ? 0 : 1)].push_back(conversion);
   endfunction
 
   // Pulse counts, so that overlapping pulses on one pixel are one pulse
@@ -305,11 +334,16 @@ module sgr_fe_bfm
       hit.tot = 0;
       hit.cycle = now_cycle - 1;
       hit.code = conversion.code & ((1 << FINE_W) - 1);
+      hit.late_pulse = !high_at_previous(index) && pulse_count[index] != 0;
       hits.push_back(hit);
 
-      // the ToT counts only in the discriminator pulse that holds the hit's cycle
+      // The ToT counts in the pulse that holds the hit's cycle or, when the
+      // pixel is low there, in the pulse that starts in this cycle
       if (high_at_previous(index)) open_hit[index] = hits.size() - 1;
-      else if (open_hit.exists(index)) open_hit.delete(index);
+      else begin
+        if (open_hit.exists(index)) open_hit.delete(index);
+        if (hit.late_pulse) starting_hit[index] = hits.size() - 1;
+      end
     end
   endfunction
 
@@ -320,8 +354,11 @@ module sgr_fe_bfm
     prepared_cycle = next_cycle;
     if (changes.exists(next_cycle)) begin
       foreach (changes[next_cycle][n]) begin
-        if (changes[next_cycle][n] > 0 && count_up(changes[next_cycle][n] - 1))
-          leading_edge(changes[next_cycle][n] - 1, next_cycle);
+        if (changes[next_cycle][n] > 0 && count_up(changes[next_cycle][n] - 1)) begin
+          automatic int index = changes[next_cycle][n] - 1;
+          automatic bit early = edge_early.exists(next_cycle) && edge_early[next_cycle].exists(index);
+          leading_edge(index, next_cycle, early || random_early());
+        end
       end
       foreach (changes[next_cycle][n]) begin
         if (changes[next_cycle][n] < 0 && count_down(-changes[next_cycle][n] - 1))
@@ -331,6 +368,7 @@ module sgr_fe_bfm
     end
     if (edge_code.exists(next_cycle)) edge_code.delete(next_cycle);
     if (edge_quiet.exists(next_cycle)) edge_quiet.delete(next_cycle);
+    if (edge_early.exists(next_cycle)) edge_early.delete(next_cycle);
 
     // conversion pulses last one cycle, codes are held
     foreach (pulsed[n]) tdc_hit_next[pulsed[n]] = 1'b0;
@@ -429,6 +467,8 @@ module sgr_fe_bfm
         if (pulse_count[index] == 0) closed.push_back(index);
       end
       foreach (closed[n]) open_hit.delete(closed[n]);
+      foreach (starting_hit[index]) open_hit[index] = starting_hit[index];
+      starting_hit.delete();
     end
 
     previous_crossing = now_crossing;

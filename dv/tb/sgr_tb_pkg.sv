@@ -14,6 +14,8 @@ package sgr_tb_pkg;
     int unsigned tot;
     longint unsigned cycle;
     int unsigned code;
+    // low in the hit's cycle, and its pulse starts in the next one
+    bit late_pulse;
   } tb_hit_t;
 
   // Widest fine-time code of the parameter range
