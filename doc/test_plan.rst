@@ -31,7 +31,9 @@ The front-end model derives the hit list from the waveform it drives, with the
 specification's rules. A hit is a conversion pulse, which the model drives one
 cycle after each leading edge. It takes the crossing and phase of the cycle
 before the pulse, and its ToT counts the phase-0 cycles while the pixel is
-high, saturating at 15. Overlapping pulses on one pixel are one pulse, a
+high, saturating at 15. When the pixel is low in the hit's cycle, the count
+takes the pulse that starts in the cycle of the conversion instead, and the
+hit is marked as a late pulse. Overlapping pulses on one pixel are one pulse, a
 second conversion in the crossing of the pixel's previous hit makes no hit, a
 later hit ends the ToT count of the earlier one, masked pixels make no hits
 and nothing counts before crossing 1. It keeps only the pixels
@@ -573,12 +575,20 @@ fine_switch        CTRL bit 5 written eight times during random traffic at laten
                    three regions out of four, so that it arrives while large events are queued
                    and in flight. Every event and record is compared with the model, and the
                    flags in event order must follow the writes (see Fine time).
-fine_timing        Directed hit timing with the mode on, four rounds of 16 cases on one pixel
+fine_timing        Directed hit timing with the mode on, four rounds of 34 cases on one pixel
                    each: edges in phase 8 with pulses of 1 to 140 cycles, one-cycle pulses and
                    gaps across a crossing boundary, conversions without a pulse (one in phase 8),
                    a pulse without a conversion, a conversion inside a pulse that made none, a
                    second conversion in the crossing of the first, and a later conversion that
-                   ends the first hit's count. The test works out each hit's crossing, phase,
+                   ends the first hit's count. Eighteen more cases convert in the first high
+                   cycle, so the pixel is low in the hit's cycle ``e`` and high from ``e + 1``:
+                   pulses of 1, 8, 9, 10 and 140 cycles with ``e`` in phase 0, in a random middle
+                   phase and in phase 8 (where ``e + 1`` is phase 0 of the next crossing), a hit
+                   of the next crossing dated to ``e + 1`` that takes the whole pulse, the
+                   specification's example of such a hit in phase 0 after a middle-phase ``e``,
+                   and a pixel low in both ``e`` and ``e + 1`` (ToT 0). A case whose region
+                   already holds one takes another pixel.
+                   The test works out each hit's crossing, phase,
                    ToT and code from the rules of Hit timing and checks them in the received
                    events, and no other pixel may be read out. The model check runs as well.
                    The latency is 100, or MAX_LATENCY when that is lower. A round starts 24
@@ -668,8 +678,16 @@ the first high cycle, with a code on ``i_tdc_code`` that is held until the
 pixel's next conversion. The code is the one given with the pulse, the next
 one queued for the pixel, or a random one from its own generator, so the
 tests' random stream is the same with and without codes. A directed test can
-also drive a conversion alone, or a pulse without one. The hit list dates a
-hit to the cycle before its conversion and carries its code. A masked pixel
+also drive a conversion alone, a pulse without one, or a pulse that
+converts in its first high cycle, as an edge inside the synchronizer's setup
+window does. Its hit is then low in its own cycle and takes the pulse that
+starts in the next. With ``+early_conversion_permille=N``, N per mille of the
+scheduled edges convert that way (never an injection answer, whose edge is
+seen only in its own cycle). A generator of its own makes the choice, so the
+rest of the stimulus stays as it was, and the default of 0 leaves every
+other run unchanged. ``exact_hits`` then fails unless at least one hit was
+marked as a late pulse. The hit list dates a hit to the cycle before its
+conversion and carries its code. A masked pixel
 makes no hit and keeps its crossing free, and a directed test can change a
 pixel's mask from a given hit date, so that the list follows a load to the
 cycle.
@@ -711,6 +729,10 @@ exact_8x4_d4_l63_f1           8 x 4, two lanes, depth 4,           exact_hits, m
 fine_timing_8x4_d4_l63_f1     as above                             fine_timing
 exact_4x8_4lanes_f6           4 x 8, four lanes, ``FINE_W`` 6      exact_hits, mode on
 fine_timing_4x8_4lanes_f6     as above                             fine_timing
+exact_early_fine_4x4          4 x 4, one lane                      exact_hits, mode on, 25% of
+                                                                   edges converting early
+exact_early_fine_8x4_2lanes   8 x 4, two lanes                     exact_hits, mode on, 25% of
+                                                                   edges converting early
 rate_48x40_fine               48 x 40 rate point                   rate, mode on, no target
 fine0_refused_4x4             4 x 4, one lane, ``FINE_W`` 0        build refused
 fine7_refused_4x4             4 x 4, one lane, ``FINE_W`` 7        build refused
@@ -991,6 +1013,9 @@ Verilator, so the crosses are covergroup bins instead.
    * - Conversion that makes a hit with the pixel's discriminator low in the hit's cycle and its own
      - ``c_fine_conversion_without_disc``
      - fine_timing
+   * - Hit whose pixel is low in the hit's cycle and whose pulse starts in the next
+     - ``c_fine_hit_late_pulse``
+     - fine_timing, exact_early_fine_4x4, exact_early_fine_8x4_2lanes
    * - Conversion in the first cycle after reset
      - ``c_fine_conversion_first_cycle_after_reset``
      - fine_timing
@@ -1000,7 +1025,7 @@ Verilator, so the crosses are covergroup bins instead.
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
-``dv/coverage/cover_points`` lists all 112 points, 69 covergroup bins and 43
+``dv/coverage/cover_points`` lists all 113 points, 69 covergroup bins and 44
 properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:

@@ -17,11 +17,13 @@ module sgr_cover
   input logic [ 3:0] i_cmd_data,
   input logic        i_cmd_valid,
   input logic        i_disc_any,
-  // Conversions, conversions that made a hit, and hits of a pixel whose
-  // discriminator is low in the hit's cycle and the conversion's
+  // Conversions, conversions that made a hit, hits of a pixel whose
+  // discriminator is low in the hit's cycle and the conversion's, and hits
+  // whose pulse starts in the conversion's cycle
   input logic        i_tdc_any,
   input logic        i_tdc_hit,
   input logic        i_tdc_hit_without_disc,
+  input logic        i_tdc_hit_late_pulse,
   // Framer input
   input logic        i_word_valid,
   input logic        i_word_ready,
@@ -472,6 +474,7 @@ module sgr_cover
     header && header_seen_r && header_fine != last_fine_r && in_flight_r > 1);
   c_fine_hit_phase_8: cover property (@(posedge i_clk) hit_recorded && i_tdc_hit && phase_r == PHASES - 1);
   c_fine_conversion_without_disc: cover property (@(posedge i_clk) hit_recorded && i_tdc_hit_without_disc);
+  c_fine_hit_late_pulse: cover property (@(posedge i_clk) hit_recorded && i_tdc_hit_late_pulse);
   // A conversion in this cycle is ignored, so any conversion counts here
   c_fine_conversion_first_cycle_after_reset: cover property (@(posedge i_clk) first_cycle_after_reset && i_tdc_any);
 

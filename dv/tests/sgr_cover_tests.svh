@@ -30,6 +30,7 @@ always_ff @(posedge clk) cover_disc_r <= disc;
 // look a little later in the same cycle.
 logic cover_tdc_hit = 1'b0;
 logic cover_tdc_hit_without_disc = 1'b0;
+logic cover_tdc_hit_late_pulse = 1'b0;
 int unsigned cover_hits_seen = 0;
 
 always @(posedge clk) begin
@@ -37,11 +38,13 @@ always @(posedge clk) begin
   #2;
   cover_tdc_hit = 1'b0;
   cover_tdc_hit_without_disc = 1'b0;
+  cover_tdc_hit_late_pulse = 1'b0;
   if (u_fe.hits.size() < cover_hits_seen) cover_hits_seen = 0;
   for (int n = int'(cover_hits_seen); n < u_fe.hits.size(); n++) begin
     index = u_fe.pixel_index(u_fe.hits[n].col, u_fe.hits[n].row, u_fe.hits[n].pixel);
     cover_tdc_hit = 1'b1;
     if (!disc[index] && !cover_disc_r[index]) cover_tdc_hit_without_disc = 1'b1;
+    if (u_fe.hits[n].late_pulse) cover_tdc_hit_late_pulse = 1'b1;
   end
   cover_hits_seen = u_fe.hits.size();
 end
@@ -60,6 +63,7 @@ sgr_cover #(
   .i_tdc_any             (|u_fe.o_tdc_hit),
   .i_tdc_hit             (cover_tdc_hit),
   .i_tdc_hit_without_disc(cover_tdc_hit_without_disc),
+  .i_tdc_hit_late_pulse  (cover_tdc_hit_late_pulse),
   .i_word_valid      (u_dut.u_framer.i_word_valid),
   .i_word_ready      (u_dut.u_framer.o_word_ready),
   .i_word_control    (u_dut.u_framer.i_word.control),

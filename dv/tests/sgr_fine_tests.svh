@@ -159,6 +159,7 @@ typedef struct {
   longint unsigned disc_start[$];
   int unsigned disc_length[$];
   bit disc_converts[$];
+  bit disc_early[$];
   longint unsigned conversion_cycle[$];
   int unsigned conversion_code[$];
   longint unsigned mask_from[$];
@@ -211,7 +212,8 @@ endfunction
 // hit of cycle e = c - 1 unless the pixel is masked for e or already has a
 // hit in the crossing of e. A masked conversion is no hit, so it neither
 // takes the crossing nor ends a count. The ToT counts the phase-0 cycles from
-// e to the end of the discriminator run that holds e, up to the next hit's e.
+// e to the end of the discriminator run that holds e, or that starts in e + 1
+// when e is low, up to the next hit's e.
 function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]);
   longint unsigned conversions[$];
   int unsigned codes[$];
@@ -223,7 +225,7 @@ function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]
   foreach (tc.disc_start[n]) begin
     for (longint unsigned c = tc.disc_start[n]; c < tc.disc_start[n] + tc.disc_length[n]; c++) high[c] = 1'b1;
     if (tc.disc_converts[n]) begin
-      conversions.push_back(tc.disc_start[n] + 1);
+      conversions.push_back(tc.disc_start[n] + (tc.disc_early[n] ? 0 : 1));
       codes.push_back(tc.conversion_code[n]);
     end
   end
@@ -261,6 +263,7 @@ function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]
   foreach (dates[n]) begin
     timing_hit_t hit;
     longint unsigned stop = (n + 1 < dates.size()) ? dates[n+1] : 64'hFFFF_FFFF_FFFF_FFFF;
+    longint unsigned from = (!high.exists(dates[n]) && high.exists(dates[n] + 1)) ? dates[n] + 1 : dates[n];
     hit.name = tc.name;
     hit.col = tc.col;
     hit.row = tc.row;
@@ -269,7 +272,7 @@ function automatic void expected_hits(timing_case_t tc, ref timing_hit_t hits[$]
     hit.phase = phase_of_cycle(dates[n]);
     hit.code = date_codes[n] & code_mask();
     hit.tot = 0;
-    for (longint unsigned c = dates[n]; c < stop && high.exists(c); c++)
+    for (longint unsigned c = from; c < stop && high.exists(c); c++)
       if (phase_of_cycle(c) == 0 && hit.tot < TOT_LIMIT) hit.tot++;
     hits.push_back(hit);
   end
@@ -280,16 +283,17 @@ task automatic drive_case(timing_case_t tc);
   int unsigned index = 16 * (tc.col * REGION_ROWS + tc.row) + tc.pixel;
   foreach (tc.disc_start[n])
     u_fe.pulse_with_code(index, tc.disc_start[n], tc.disc_length[n], int'(tc.conversion_code[n]),
-                         !tc.disc_converts[n]);
+                         !tc.disc_converts[n], tc.disc_early[n]);
   foreach (tc.conversion_cycle[n])
     u_fe.convert_at_cycle(index, tc.conversion_cycle[n], int'(tc.conversion_code[tc.disc_start.size()+n]));
 endtask
 
 task automatic add_pulse(ref timing_case_t tc, input longint unsigned start, input int unsigned length,
-                       input bit converts = 1'b1);
+                       input bit converts = 1'b1, input bit early = 1'b0);
   tc.disc_start.push_back(start);
   tc.disc_length.push_back(length);
   tc.disc_converts.push_back(converts);
+  tc.disc_early.push_back(early);
   tc.conversion_code.push_back(pick_code());
 endtask
 
@@ -309,13 +313,32 @@ function automatic timing_case_t new_case(string name, int unsigned slot);
   return tc;
 endfunction
 
-// The cases start in crossing s, each on a pixel of its own region
+// A case whose region already holds a case of the round moves to the next
+// free pixel, because the round has more cases than a small matrix has regions
+function automatic timing_case_t new_free_case(string name, int unsigned slot, int unsigned round_start);
+  timing_case_t tc = new_case(name, slot);
+  bit taken;
+  do begin
+    taken = 1'b0;
+    for (int k = round_start; k < timing_cases.size(); k++)
+      if (timing_cases[k].col == tc.col && timing_cases[k].row == tc.row && timing_cases[k].pixel == tc.pixel)
+        taken = 1'b1;
+    if (taken) tc.pixel = (tc.pixel + 1) % 16;
+  end while (taken);
+  return tc;
+endfunction
+
+// The cases start in crossing s, each on a pixel of its own
 task automatic timing_cases_at(longint s, int unsigned first_slot, output int unsigned slots);
   int unsigned slot = first_slot;
+  int unsigned round_start = timing_cases.size();
   timing_case_t tc;
   longint unsigned base = cycle_of(s, 0);
   int unsigned lengths[7] = '{1, 2, 9, 10, 18, 19, 140};
+  int unsigned late_lengths[5] = '{1, 8, 9, 10, 140};
+  int unsigned late_phases[3] = '{0, 4, 8};
   timing_crossing = s;
+  late_phases[1] = $urandom_range(1, 7);
 
   // a leading edge in the last cycle of the crossing, with pulses that end
   // before, at and after the next phase-0 cycles
@@ -375,6 +398,38 @@ task automatic timing_cases_at(longint s, int unsigned first_slot, output int un
   tc = new_case("later conversion ends the count", slot++);
   add_pulse(tc, base + 2, 60);
   add_conversion(tc, base + 21);
+  timing_cases.push_back(tc);
+
+  // Edges that convert in their first high cycle, so the pixel is low in
+  // the hit's cycle e and high from e + 1. From phase 8, e + 1 is phase 0 of
+  // the next crossing.
+  foreach (late_phases[q]) begin
+    foreach (late_lengths[k]) begin
+      tc = new_free_case($sformatf("pulse from e + 1, e in cycle %0d phase %0d, %0d cycles", base + late_phases[q],
+                                   late_phases[q], late_lengths[k]), slot++, round_start);
+      add_pulse(tc, base + late_phases[q] + 1, late_lengths[k], 1'b1, 1'b1);
+      timing_cases.push_back(tc);
+    end
+  end
+
+  // a hit of the next crossing dated to e + 1 takes the pulse whole
+  tc = new_free_case($sformatf("pulse from e + 1, e in cycle %0d phase 8, next crossing's hit dated to e + 1",
+                               base + 8), slot++, round_start);
+  add_pulse(tc, base + 9, 30, 1'b1, 1'b1);
+  add_conversion(tc, base + 10);
+  timing_cases.push_back(tc);
+
+  tc = new_free_case($sformatf("pulse from e + 1, e in cycle %0d phase %0d, next crossing's hit in its phase 0",
+                               base + late_phases[1], late_phases[1]), slot++, round_start);
+  add_pulse(tc, base + late_phases[1] + 1, 18, 1'b1, 1'b1);
+  add_conversion(tc, base + 10);
+  timing_cases.push_back(tc);
+
+  // low in e and e + 1, so a pulse from e + 2 is not the hit's
+  tc = new_free_case($sformatf("low in e and e + 1, e in cycle %0d phase 3, pulse from e + 2", base + 3), slot++,
+                     round_start);
+  add_pulse(tc, base + 5, 20, 1'b0);
+  add_conversion(tc, base + 4);
   timing_cases.push_back(tc);
 
   slots = slot - first_slot;
@@ -559,9 +614,11 @@ task automatic test_fine_timing();
   all_hits = reset_hits;
   foreach (hits[h]) all_hits.push_back(hits[h]);
   check_front_end_hits(all_hits);
-  check_epoch();
+
+  // the directed check first, because it names the case
   if (reset_read) check_timing_hits(all_hits, 1, last);
   else check_timing_hits(hits, first - latency, last);
+  check_epoch();
   check_fine_flags(1'b1);
   $display("fine_timing: %0d cases, %0d hits checked, reset cases %0s", timing_cases.size() + reset_cases.size(),
            hits.size() + (reset_read ? reset_hits.size() : 0), reset_read ? "read out" : "not triggered");

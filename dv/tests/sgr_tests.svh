@@ -299,7 +299,17 @@ task automatic test_exact_hits();
   drain();
   check_epoch();
   check_fine_flags(fine != 0);
+  if (u_fe.early_permille != 0) check_late_pulses();
   check_link_clean();
+endtask
+
+// Early conversions must have made hits whose pulse starts after their own cycle
+task automatic check_late_pulses();
+  int unsigned late = 0;
+  for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) late += int'(u_fe.hits[n].late_pulse);
+  $display("exact_hits: %0d of %0d hits have their pulse from the cycle after their own", late,
+           u_fe.hits.size() - epoch_first_hit);
+  if (late == 0) fail("no hit has its pulse from the cycle after its own, though edges convert early");
 endtask
 
 // Empty-event latency at every pattern position and nibble phase
