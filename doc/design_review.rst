@@ -523,7 +523,9 @@ as well and held.
        traffic converts 10% of edges in their first high cycle and is
        checked against the testbench's model. The new directed cases fail on
        the front end without the wait, except the clear, which drops the hit
-       under either rule. The top-level ``fine_timing_4x4``,
+       under either rule. At the ports, the top-level ``fine_timing_4x4``,
        ``fine_timing_8x4_d4_l63_f1`` and ``fine_timing_4x8_4lanes_f6`` runs
-       cover the rule at the ports once their cases and the reference model
-       follow it. They were not run on this fix.
+       drive 18 such cases a round, and ``exact_early_fine_4x4`` and
+       ``exact_early_fine_8x4_2lanes`` convert a quarter of the random edges
+       in their first high cycle. All five pass, and all five fail on the
+       front end without the wait.

@@ -287,8 +287,10 @@ except the decoder's cover task.
   Before this, each record carried a copy of its free codes in its ToT
   fields as the reference, at FINE_W=2. A fault that moved the ToT fields and
   codes of a record together was not seen, and the merge fault that swaps
-  both for pixels 0 and 4 passed that proof (in 106 s). It fails
-  `a_item_fifo_record` now. The watched record costs little run time, so the
+  both for pixels 0 and 4 passed that proof (in 106 s). It failed
+  `a_item_fifo_record` with the watched record, and since the merge checks
+  that pixels without a hit carry zero codes it fails that check
+  (`a_unfired_fine_zero`) first. The watched record costs little run time, so the
   proof runs at the product's FINE_W=4 (see Results).
 
 A data event of the trigger control needs a selected crossing younger than V,
@@ -391,3 +393,11 @@ harnesses, in 106 s and 347 s. On the committed harnesses,
 wall time, and with `--faults` it caught the twelve faults in 607 s. The
 other tasks and faults were not run again, so the wall time of `make formal`
 above predates this change.
+
+The merge then gained `a_unfired_fine_zero` and the harness zero codes on
+pixels without a hit, with `a_group_unfired` on the group FIFO. With that,
+`run_formal.py builder` passed the proof in 228 s and the cover in 15 s of
+wall time at a load of about 15. Three builder faults now fail the new
+checks first: the first column's codes for a whole group fail
+`a_group_unfired`, and both swaps of pixels 0 and 4 fail
+`a_unfired_fine_zero`, so their rows name those.
