@@ -601,10 +601,11 @@ fine_timing        Directed hit timing with the mode on, four rounds of 34 cases
                    reset latency has passed, a trigger of crossing 1 must read exactly the two
                    hits of its second and sixth cycles, and the front-end model's list is
                    checked in every build.
-fine_mask          Mask loads inside a crossing, with the mode on, in three rounds of eight
-                   cases. Each round loads masks on four pixels, writes the chains with those
-                   masks cleared and four others set, and sends the load as the next command
-                   frame, so its decode cycle ``d`` is known in advance. The new masks apply
+fine_mask          Mask loads inside a crossing, with the mode on, in one reset epoch for each
+                   of the nine nibble phases, so that ``d + 9`` falls at every phase of its
+                   crossing, and three rounds of cases in each epoch. Each round loads masks
+                   on four pixels, writes the chains with those masks cleared and four others
+                   set, and sends the load as the next command frame, so its decode cycle ``d`` is known in advance. The new masks apply
                    from date ``d + 9``, and every case lies in the crossing of that date: a
                    masked edge followed by a conversion after the load, which is the pixel's
                    hit, a hit followed by masked conversions in its crossing and the next,
@@ -720,8 +721,8 @@ inject_sweep_fine_4x4         4 x 4, one lane                      inject_sweep,
 fine_switch_4x4               4 x 4, one lane                      fine_switch
 fine_timing_4x4               4 x 4, one lane                      fine_timing
 fine_switch_8x4_2lanes        8 x 4, two lanes                     fine_switch
-fine_mask_4x4                 4 x 4, one lane                      fine_mask, load at phase 1
-fine_mask_4x4_phase7          4 x 4, one lane                      fine_mask, load at phase 8
+fine_mask_4x4                 4 x 4, one lane                      fine_mask, loads at all nine phases
+fine_mask_4x4_phase7          4 x 4, one lane                      fine_mask, load at phase 8 only
 exact_fine_on_96x4            96 x 4 corner, ``FINE_W`` 6          exact_hits, mode on
 exact_fine_off_96x4           96 x 4 corner, ``FINE_W`` 6          exact_hits, mode written off
 exact_8x4_d4_l63_f1           8 x 4, two lanes, depth 4,           exact_hits, mode on

@@ -164,7 +164,7 @@ at the slow corner. Its second pass runs the blocks whose size depends on
 
 | Block | Cells | Flops | Area (um2) | Worst slack (ps) | At `FINE_W` 6: cells, flops, area, slack |
 |---|---:|---:|---:|---:|---|
-| sgr_region | 16,106 | 3,158 | 2,319.3 | +1,500 | 18,309, 3,638, 2,652.6, +1,516 |
+| sgr_region | 16,153 | 3,174 | 2,323.1 | +1,549 | 18,460, 3,654, 2,663.4, +1,535 |
 | sgr_column (80 rows, regions kept as instances) | 30,255 | 5,192 | 4,605.0 | +1,327 | 34,494, 5,832, 5,232.8, +1,274 |
 | sgr_matrix (fan-out and sums, columns kept as instances) | 3,434 | 427 | 529.2 | +1,178 | 3,434, 427, 529.2, +1,303 |
 | sgr_ttc (units kept as instances) | 6 | 0 | 0.6 | +1,157 | |
@@ -181,13 +181,21 @@ at the slow corner. Its second pass runs the blocks whose size depends on
 | sgr_inject | 439 | 64 | 59.7 | +1,867 | |
 | sgr_timing | 229 | 39 | 31.0 | +1,280 | |
 
-The paths between units have +1,186 ps. The chip estimate at `FINE_W` 4 is
+The region row comes from `make synth BLOCKS=sgr_region` (and its second
+pass) on this RTL, and the other rows from the whole `make synth` on the RTL
+before the region's ToT wait register. That register is the only change to
+the synthesized logic since, because the `FINE_W` range guards of the column,
+matrix and encoder leave their layout netlists exactly as they were (diffed
+after the flow's synthesis step).
+The paths between units have +1,186 ps. The chip estimate at `FINE_W` 4 was
 126.7 M cells, 24.8 M flops and 18.27 mm2 of cell area (7,680 regions, 96
-columns, and the periphery and matrix once), where the state before fine time
-had 93.1 M cells, 17.3 M flops and 13.11 mm2. Nearly all of the growth is in
-the region, whose 3,158 flops now include 768 for the fine codes of its 12
-entries and 192 for the code pin register, the per-pixel code register and the
-record output. The second pass writes no chip estimate.
+columns, and the periphery and matrix once) before that register, which adds
+16 flops and 47 cells to each region, about 0.12 M flops and 0.36 M cells over
+the chip. The state before fine time had 93.1 M cells, 17.3 M flops and
+13.11 mm2. Nearly all of the growth is in the region, whose 3,174 flops now
+include 768 for the fine codes of its 12 entries and 192 for the code pin
+register, the per-pixel code register and the record output. The second pass
+writes no chip estimate.
 
 The trigger-control units add up to more flops than the whole block did
 before the split, because synthesis no longer sees across their boundaries
@@ -431,16 +439,20 @@ None of these is a missing feature, a hang or a known data corruption.
   column logic, and 15% to sampling the signals of the regions' concurrent
   assertions (a profile of `top.rate_48x40`).
 - The top-level scoreboard accepts an event's fine flag if CTRL bit 5 had
-  that value in some cycle in which the encoder may have taken its header,
-  and in the `fine_switch` runs the specification's bounds leave at least
-  15 such cycles. A hit encoder that read bit 5 one cycle late therefore
-  passed both `fine_switch` runs, tried on a copy. The encoder's unit runs
-  (`encoder.backpressure`, `encoder.fine_wide`) and its assertion
-  `a_header_flag` caught that fault.
-- The builder proof carries its reference fine codes in the records' ToT
-  fields, so a fault that moves the ToT and the codes of a record together is
-  not seen, and it runs at `FINE_W` 2. In the column proof the stand-in
-  regions derive their codes from the slot and row, so two records that
-  differ only in pixels that did not fire look the same.
-- `top.fine_mask_4x4` needs the cycle `d + 9` of its mask load to fall after
-  phase 0 of its crossing. It runs with `d + 9` at phases 1 and 8 only.
+  that value in some cycle in which the encoder may have taken its header.
+  The specification bounds that cycle from below by the trigger's decision
+  cycle `d + 4 + k` and from above by the received stream, which leaves a
+  window of at least 16 cycles in `fine_switch_4x4` and 8 in
+  `fine_switch_8x4_2lanes`. A hit encoder that read bit 5 one cycle late
+  passed both `fine_switch` runs, tried on a copy before that bound was
+  tightened. The encoder's unit runs (`encoder.backpressure`,
+  `encoder.fine_wide`) and its assertion `a_header_flag` caught that fault.
+  A top-level check of that cycle needs the specification to fix the cycle
+  in which the encoder takes a header, for example from the decode of the
+  trigger of an event with nothing queued ahead of it.
+- No run combines conversions in the discriminator's first high cycle (a
+  pulse that starts in `e + 1`) with a missing or extra strobe, so the
+  model's strobe-window rule for such pulses is not exercised, and injected
+  pixels never convert that way because the front-end model sees an
+  injection edge only in its own cycle. The region's front end has no proof
+  of its own (the region proof covers the buffer).
