@@ -43,6 +43,17 @@ export DIE_AREA = 0 0 408 706
 export CORE_AREA = 2 2 406 704
 export PLACE_DENSITY = 0.60
 
+# Clock tree
+# The column flops sit in the channels and gaps between the region stacks,
+# away from the even grid of branch points that the H-tree assumes. With
+# sink clustering, a branch buffer moved to a macro edge drove up to 27
+# cluster buffers spread over more than 100 um, and the slower of those wires
+# clocked two flops of one column 461 ps apart at BC. We build the tree on the
+# flops themselves, so that its last branches stay short and next to their
+# flops, and let the branch buffers land on the macros so that detailed
+# placement moves each one only to the nearest free site.
+export CTS_ARGS = -repair_clock_nets -no_obstruction_aware
+
 # Hold margin
 # The clock tree reaches the region macros' clock pins ahead of the column
 # flops, so the slice's hold paths from a region output to a column flop rely
