@@ -230,6 +230,7 @@ flow's step times.
 | ttc_table | 3,472 | 470 | 695.5 | 26.8 | 923.7 | 13.8 | 0 | 19 | pass |
 | ttc_events | 20,958 | 2,882 | 780.5 | 61.0 | 1,397.1 | 27.5 | 0 | 46 | pass |
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
+| slice (4 x 8 regions, `FINE_W` 4, unclustered clock tree, after clock-tree synthesis) | 124,944 | | 432.0 | 10.1 | | | | | not finished |
 | slice (4 x 8 regions, `FINE_W` 4, stopped in clock-tree synthesis) | 117,225 | | | -26.1 | | | | | not finished |
 | slice (4 x 8 regions, RTL before fine time, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
@@ -320,21 +321,29 @@ These figures come from an older state or were not measured:
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. The 4 x 8 slice has not finished in six runs, four on the RTL
-  before fine time and two with it. On this RTL, with the 72.5 um region
+  a release. The 4 x 8 slice has not finished in seven runs, four on the RTL
+  before fine time and three with it. On this RTL, with the 72.5 um region
   macro of `FINE_W` 4 on a 408 x 706 um die, detailed placement gave 117,225
-  cells and a worst setup slack of +502.0 ps. Clock-tree synthesis then left
-  the macros' clock pins well ahead of the column flops, as before, and found
-  5,655 hold endpoints down to -401.0 ps (a region output into the column's
-  `down_record_r`). Hold repair stopped at the flow's buffer limit after
-  23,803 buffers with -26.1 ps left on the regions' `i_tdc_code` inputs, so
-  the run ended there. A second clock-tree synthesis from the same placement
-  balanced the macros' clock pins with the flops instead
-  (`-no_insertion_delay`), and then found 5,704 hold endpoints down to
-  -734.6 ps on the regions' `i_tdc_hit` inputs, so it was stopped and that
-  setting was not kept. The region macro's own clock tree is the difference
-  between the two, and the slice's port timing and the macro's timing model
-  must account for it before the slice can close. On the RTL before fine time the best figures are those of the
+  cells and a worst setup slack of +502.0 ps. The first two clock-tree
+  syntheses used the flow's sink clustering. The column flops sit in the
+  channels and gaps between the region stacks, and the cluster buffers there
+  were driven from branch buffers that the tree had moved to the macro edges,
+  over wires of 100 um and more. Two flops of one column that exchange data
+  were clocked 461 ps apart at BC, and the first run found 5,655 hold
+  endpoints down to -401.0 ps. Its hold repair stopped at the flow's buffer
+  limit after 23,803 buffers. The second balanced the macros' clock pins with
+  the flops (`-no_insertion_delay`), found hold failures down to -734.6 ps on
+  the regions' `i_tdc_hit` inputs and was stopped. The third run builds the
+  tree on the flops without clustering and places its branch buffers where
+  the tree puts them (`CTS_ARGS` in the slice's config). From the same
+  placement it found 1,276 hold endpoints down to -116.9 ps, and 3,555 hold
+  buffers repaired them to +10.1 ps with a worst setup slack of +432.0 ps.
+  The rest of the skew is in the tree of the 32 region clock pins, which the
+  flow builds as a separate H-tree of four branches with eight macros each,
+  so the pins arrive up to 234 ps apart at BC. Its worst paths are the regions'
+  TDC inputs and the `o_hitor` and `o_cfg_dout` outputs into column flops.
+  The third run had not finished routing when this state was written.
+  On the RTL before fine time the best figures are those of the
   second run after global routing: 85,951 cells, a worst setup slack of
   +281.8 ps and a worst hold slack of -3.3 ps at BC (a region's `o_req` into
   the column's request register). Left to the macro placer on a die sized by
