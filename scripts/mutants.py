@@ -216,6 +216,8 @@ def run(args):
         print("no mutant enabled")
         return 1
     failures = 0
+    # The copies share one compiler cache, for the runtime library that every build compiles
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, verdict in pool.map(run_one, selected):
             waived = bool(row["waiver"])

@@ -86,11 +86,29 @@ def prepare(suite):
     return result.returncode == 0, log
 
 
+def make_flags(overrides, opt_level):
+    """Settings of Verilator's make step that change no generated code. The runtime
+    library is the same in every build, so ccache compiles it once per set of flags.
+    A flat build at -O0 compiles its model as one file, without the two precompiled
+    headers that would each serve one file."""
+    flags = []
+    if shutil.which("ccache"):
+        flags += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+    if opt_level == 0 and not hierarchical(overrides):
+        flags += ["-MAKEFLAGS", "VM_PARALLEL_BUILDS=0"]
+    return flags
+
+
+def hierarchical(overrides):
+    return any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides)
+
+
 def build(suite, top, filelist, overrides, build_jobs, opt_level=1):
     key = hashlib.sha1(" ".join([suite, f"-O{opt_level}"] + overrides).encode()).hexdigest()[:10]
     mdir = os.path.join(BUILD, f"{suite}_{key}")
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-CFLAGS", f"-O{opt_level}", "--build-jobs", str(build_jobs),
-                                             "--top-module", top, "-Mdir", mdir, "-f", filelist] + overrides
+    cmd = (["verilator"] + VERILATOR_FLAGS + ["-CFLAGS", f"-O{opt_level}", "--build-jobs", str(build_jobs)]
+           + make_flags(overrides, opt_level)
+           + ["--top-module", top, "-Mdir", mdir, "-f", filelist] + overrides)
     start = time.time()
     os.makedirs(mdir, exist_ok=True)
     # A hierarchical build remakes its top makefile whenever a source is newer,
@@ -98,7 +116,7 @@ def build(suite, top, filelist, overrides, build_jobs, opt_level=1):
     # one makes the build call itself without end. It is removed first, with
     # the record of the last verilation, or an unchanged source tree would
     # skip verilation and leave no makefile at all.
-    if any(arg.startswith("--hierarchical") or arg.endswith("hier.vc") for arg in overrides):
+    if hierarchical(overrides):
         for stale in (f"V{top}.mk", f"V{top}__verFiles.dat"):
             if os.path.exists(os.path.join(mdir, stale)):
                 os.remove(os.path.join(mdir, stale))
@@ -205,12 +223,15 @@ def regions(key):
 def opt_level(key, runs, args):
     """C++ optimization of a build. At -O0 the top-level testbench compiles in a third of
     the time and runs five to ten times slower, so only flat top-level builds with at most
-    three short runs take it."""
+    three short runs take it. Unit runs take a few seconds at most, so every unit build
+    without a long time limit of its own is compiled at -O0."""
     if args.opt_level is not None:
         return args.opt_level
-    short = len(runs) <= 3 and max(job[6] for job in runs) <= args.timeout
+    short = max(job[6] for job in runs) <= args.timeout
+    if key[0] not in ("top", "topenv"):
+        return 0 if short else 1
     flat = not any("hier" in arg for arg in key[3]) and regions(key) <= LARGE_BUILD
-    return 0 if key[0] in ("top", "topenv") and short and flat else 1
+    return 0 if short and len(runs) <= 3 and flat else 1
 
 
 def priority(key, runs):
@@ -288,6 +309,8 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds and write one coverage file per run")
     args = parser.parse_args()
+    # A cache of its own in the build folder, so a clean clone starts from an empty one
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
 
     jobs = []
     for suite, top, filelist, runs_file in suites():
