@@ -21,16 +21,26 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test test-full sweep elab coverage formal mutants symbols synth gate pnr region-bc-model clean
+.PHONY: all lint lint-full test test-full rate-fine sweep elab coverage formal mutants symbols synth gate pnr region-bc-model clean
 
 all: lint elab test
 
+# The Verilator runs take from seconds to two minutes each, so they run
+# $(JOBS) at a time, each into its own log, and the logs are printed in order.
 lint:
-	@for config in $(VERILATOR_CONFIGS); do \
+	@mkdir -p build/lint
+	@rm -f build/lint/verilator_*.log
+	@status=0; n=0; for config in $(VERILATOR_CONFIGS); do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
+	  echo "verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params > build/lint/verilator_$$n.log 2>&1"; \
+	  n=$$((n + 1)); \
+	done | xargs -P $(JOBS) -d '\n' -I{} bash -c '{}' || status=1; \
+	n=0; for config in $(VERILATOR_CONFIGS); do \
 	  echo "verilator $$config"; \
-	  verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params; \
-	done
+	  cat build/lint/verilator_$$n.log; \
+	  n=$$((n + 1)); \
+	done; \
+	exit $$status
 	@for config in $(CONFIGS); do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  echo "slang $$config"; \
@@ -63,20 +73,28 @@ lint-full:
 	  tail -n 1 build/lint/$$size.log; \
 	done
 
+# One Yosys run a line of syn/elab_builds, $(JOBS) at a time, each with its own log
 elab:
-	@mkdir -p build
-	@grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
+	@mkdir -p build/elab
+	@rm -f build/elab/*.log
+	@status=0; n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  blackbox=""; \
 	  if [ "$$boxes" != "-" ]; then \
 	    blackbox=$$(echo $$boxes | sed 's/\([a-z_]*\)/--blackboxed-module \1/g; s/,/ /g'); \
 	  fi; \
-	  echo "elab $$top $$config $$boxes"; \
-	  yosys -q -l build/elab.log -p "read_slang --top $$top -f $(FILELIST) $$params $$blackbox; \
+	  echo "yosys -q -l build/elab/$$n.log -p 'read_slang --top $$top -f $(FILELIST) $$params $$blackbox; \
 	    hierarchy -check -top $$top; proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" < /dev/null; \
-	done
+	    check -assert' < /dev/null > build/elab/$$n.out 2>&1"; \
+	  n=$$((n + 1)); \
+	done | xargs -P $(JOBS) -d '\n' -I{} bash -c '{}' || status=1; \
+	n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
+	  echo "elab $$top $$config $$boxes"; \
+	  cat build/elab/$$n.out; \
+	  n=$$((n + 1)); \
+	done; \
+	exit $$status
 
 # The regression runs once, the rate point, the full-size runs and the
 # pairwise parameter corners included. make test builds every run with
@@ -88,15 +106,21 @@ elab:
 # dv/coverage/uninstrumented (the 96 x 80 runs, the 48 x 40 topenv load run
 # and the tmrnet netlist runs) are built plain. test-full runs the 96 x 80
 # ones alone, and the rest of the parameter sweep has its own target.
+# The rate point with fine time on is a measurement without a target and the
+# longest run of the regression, so it runs in make rate-fine instead.
 FULL_RUNS := _96x80$$
 SWEEP_RUNS := top\.sweep_
-CI_RUNS := ^(?!$(SWEEP_RUNS))
+FIGURE_RUNS := top\.rate_48x40_fine$$
+CI_RUNS := ^(?!$(SWEEP_RUNS)|$(FIGURE_RUNS))
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage '$(CI_RUNS)'
 
 test-full:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FULL_RUNS)'
+
+rate-fine:
+	python3 scripts/run_tests.py --jobs $(JOBS) '$(FIGURE_RUNS)'
 
 # Every parameter corner of dv/tests/top.runs, the pairwise set of CI included.
 # The 96 x 80 corners need far more time than the others, so SWEEP can
