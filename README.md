@@ -75,7 +75,7 @@ make lint elab test coverage formal mutants
 a tool that Debian does not package is absent (Yosys with `read_slang`,
 SymbiYosys, bitwuzla and btormc). We use Verilator 5.052,
 slang, Yosys 0.69, SymbiYosys with yices, bitwuzla and btormc, Python 3 and
-GNU make. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
+GNU make and ccache. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
 `make pnr` read the ASAP7 platform of the OpenROAD flow through `FLOW_HOME`.
 
 | Target | What it does | In CI |
@@ -87,6 +87,7 @@ GNU make. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
 | `make formal` | the SymbiYosys proofs of `dv/formal` | yes |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test | yes |
 | `make test-full` | the 96 x 80 runs of `make test` alone | no |
+| `make rate-fine` | the rate point with fine time on (`top.rate_48x40_fine`), measured without a target | no |
 | `make sweep` | every parameter corner of `dv/tests/top.runs` (`SWEEP=pattern` narrows it) | no |
 | `make lint-full` | Verilator `-Wall` on the 48 x 40 and 96 x 80 builds, with the column as a hierarchical block | no |
 | `make synth` | ASAP7 synthesis of every unique block at full size, timed by OpenSTA at the slow corner | no |
@@ -95,8 +96,10 @@ GNU make. The netlist upset test (`tmrnet`), `make synth`, `make gate` and
 
 The test runner shares its job slots between builds and runs, starts a
 build's runs as soon as it is built, and makes the 48 x 40 and 96 x 80 builds
-one at a time. Small top-level builds with a few short runs are compiled at
-`-O0`, everything else at `-O1`.
+one at a time. Unit testbenches and small top-level builds with a few short
+runs are compiled at `-O0`, everything else at `-O1`, and ccache (which
+`.ci/run` installs) compiles the Verilator runtime library once for each set
+of flags, into `build/ccache`.
 
 ## Measured results
 
@@ -109,7 +112,7 @@ otherwise.
 | Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
 | Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test` (`top.empty_latency_96x80`) |
 | Rate point at 48 x 40 regions, one lane, 0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 74,655 of 74,658 hits (99.996%) and no trigger dropped, lost or incomplete. The 3 missing hits met a full region buffer and their event carries the overflow flag. Peak event queue 11, peak slots 12, lane payload use 72.1% | `make test` (`top.rate_48x40`) |
-| The same rate point with fine time on, `FINE_W` 4 | none, reported as measured | 76,690 of 76,707 hits (99.978%), no trigger dropped, lost or incomplete, and 5 events with the overflow flag, every event as the model predicts. Peak event queue 19, peak slots 20, lane payload use 88.5% | `make test` (`top.rate_48x40_fine`) |
+| The same rate point with fine time on, `FINE_W` 4 | none, reported as measured | 76,690 of 76,707 hits (99.978%), no trigger dropped, lost or incomplete, and 5 events with the overflow flag, every event as the model predicts. Peak event queue 19, peak slots 20, lane payload use 88.5% | `make rate-fine` (`top.rate_48x40_fine`), run on the RTL before the late-pulse ToT change |
 | Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits (99.990%), no trigger dropped, lost or incomplete, and the 3 missing hits flagged as overflow | `make test` (`top.rate_96x80`) |
 | Column burst at 96 x 80, one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,833 records as predicted, 34 events with the overflow flag and 10 dropped where the model allows a full slot table | `make test` (`top.column_burst_96x80`) |
 | Truncation at 48 x 40 | events past 1,024 records cut and flagged | 3 events, 2 cut at 1,024 records with the truncated flag and 1 whole at 1,024 | `make test` (`top.truncation_48x40`) |
@@ -132,28 +135,33 @@ otherwise.
 
 CI must pass within 120 minutes on a two-core machine, and we aim at half an
 hour. We ran `.ci/run` on a clean clone with an empty `HOME`, pinned to two
-cores of the 8-core machine with `taskset`, while layouts ran on the other
-six. Its `make test` passed 169 runs and failed the two self-test runs of the
-front-end model, reference model and scoreboard (`topenv.*`), whose synthetic
-streams give no header fill cycle, which a scoreboard check then required.
-The next commit takes that check back, and both runs then passed in the same
-clone, where `make coverage` ran next. `make formal` and `make mutants` ran
-in a second clean clone of that commit, pinned to two other cores.
+cores of the 8-core machine with `taskset`, while other jobs ran on the other
+six. Every target passed. That clone was of the state before the late-pulse
+ToT change, the `FINE_W` 0 guards and the proof changes, whose `make test` had
+170 runs and the two `FINE_W` 0 known failures.
 
-| Target | Wall time on two cores (min) |
-|---|---:|
-| `make lint` | 3.8 |
-| `make elab` | 4.5 |
-| `make test` | 101.0 |
-| `make coverage` | 0.1 |
-| `make formal` | 7.6 |
-| `make mutants` | 12.7 |
-| Total | 129.7 |
+| Target | Before the cuts (min) | Now (min) |
+|---|---:|---:|
+| `make lint` | 3.8 | 1.7 |
+| `make elab` | 4.5 | 2.5 |
+| `make test` | 101.0 | 65.0 |
+| `make coverage` | 0.1 | 0.1 |
+| `make formal` | 7.6 | 7.9 |
+| `make mutants` | 12.7 | 6.2 |
+| Total | 129.7 | 83.4 |
 
-`make test` is bound by the CPU, not by one long run. Its 173 runs keep both
-cores busy, and the largest items are the 96 x 80 build and runs, the two
-48 x 40 rate runs (645 s and 749 s) and the 96 x 4 and 4 x 80 builds of the
-pairwise corners.
+Unit testbenches are compiled at `-O0`, because their runs take seconds.
+Flat `-O0` builds compile their model as one C++ file without precompiled
+headers, and ccache compiles the Verilator runtime library once for each set
+of flags. That took the unit builds from 55.5 to 12.3 CPU minutes and their
+runs from 0.7 to 4.9. `make lint` and `make elab` run two tools at a time,
+and `top.rate_48x40_fine`, which has no target, moved to `make rate-fine`.
+
+`make test` is still bound by the CPU. It spends 86 CPU minutes on builds
+(42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and 4 x 80 builds) and
+43.5 on runs, of which the 96 x 80 and 48 x 40 runs take 31.0. The figures
+move by about a fifth with the load on the other cores: `top.rate_48x40`
+took 516 s here and 645 s in the measurement before, with the same build.
 
 ### Synthesis
 
@@ -316,9 +324,8 @@ These figures come from an older state or were not measured:
   column arbiter and tally, decoder, framer and trigger-control rows from the
   RTL before fine time, whose files of those units are unchanged but for one
   framer line (see Layout).
-- The CI time on two cores joins a `.ci/run` whose `make test` failed two
-  self-test runs, fixed since, with `make coverage`, `make formal` and
-  `make mutants` run after it (see CI time).
+- The CI time on two cores was measured on the state before the late-pulse
+  ToT change, the `FINE_W` 0 guards and the proof changes (see CI time).
 - `make sweep` has not run on the RTL with fine time. Its 4 x 4 corners and
   14 runs at 96 x 4 ran on the RTL before it (see Parameter sweep).
 - `make pnr` did not finish the slice and the trigger control's maps unit
@@ -370,10 +377,9 @@ None of these is a missing feature, a hang or a known data corruption.
   every column as a stub, so at 48 x 40 and 96 x 80 Verilator does not look
   for a combinational path that runs through a column. The small builds of
   `make lint` are checked flat.
-- CI took 130 minutes on two cores of the development machine while layouts
-  ran on its other six (see CI time), over its limit of 120 minutes and four
-  times the half hour that it aims at. The state before fine time took 63
-  minutes measured the same way, with 143 runs in `make test`.
+- CI took 83 minutes on two cores of the development machine while other
+  jobs ran on its other six (see CI time), within its limit of 120 minutes
+  but nearly three times the half hour that it aims at.
 - `a_drop_backlog` is the trigger control's only assertion proved just to a
   depth of 10 cycles (`ttc.bmc`), within which it cannot fail. Its induction
   would need invariants on the length of a clear, on `V` and on the age bits
