@@ -278,43 +278,35 @@ hits and 2% of the others), because the model now predicts triggers lost to
 a full event queue. Before, the 96 x 80 exact-hit runs and the one-lane and
 two-lane depth-16 runs at 96 x 4 and 4 x 80 triggered fewer crossings.
 
-The whole sweep last ran on the RTL before the region output register, the
-trigger-control split and the column's record pick, at the lower rates.
+On the RTL with fine time, before the late-pulse ToT change, the 4 x 4 and
+4 x 80 corners ran in full and 96 x 4 in part, with `scripts/run_tests.py
+--jobs 2` and the sweep's own selection (`make sweep SWEEP=...` runs the same
+runs). The 4 x 80 and the last three 96 x 4 builds were compiled at `-O0`
+instead of the sweep's `-O1`, to save build time on the loaded machine,
+which changes no check.
 
 | Size (regions) | Builds | Runs | Passed | Failed | Empty-event latency (cycles) |
 |---|---:|---:|---:|---:|---:|
-| 4 x 4 | 12 | 24 | 24 | 0 | 29 |
-| 96 x 4 | 12 | 24 | 24 | 0 | 32 |
-| 4 x 80 | 12 | 24 | 24 | 0 | 29 |
-| 96 x 80 | 13 | 25 | 25 | 0 | 32 |
-| Total | 49 | 97 | 97 | 0 | |
+| 4 x 4 | 13 | 25 | 25 | 0 | 29 |
+| 96 x 4 | 5 of 14 | 8 of 26 | 8 | 0 | 32 |
+| 4 x 80 | 14 | 26 | 26 | 0 | 29 |
+| 96 x 80 | not run | | | | |
 
-The empty-event latency was the same at every phase and position in every
-corner. On the RTL with the region output register (before the column's
-record pick and the trigger-control fixes), the eight restored exact-hit
-corners at 96 x 4 and 4 x 80 (`sweep_exact_96x4_d4_1lane_m63`,
-`sweep_exact_96x4_d4_1lane_m511`, `sweep_exact_96x4_d16_1lane_m63`,
-`sweep_exact_96x4_d16_2lanes_m511`, `sweep_exact_4x80_d4_1lane_m63`,
-`sweep_exact_4x80_d16_1lane_m63`, `sweep_exact_4x80_d16_1lane_m511` and
-`sweep_exact_4x80_d16_2lanes_m511`) passed at the restored rates, and three
-of them lose triggers (62, 19 and 10 events carry the lost flag). The thirteen
-96 x 80 exact-hit runs at the restored rates have not run.
+The empty-event latency was the same at all nine phases and four positions
+in every empty-latency run. Every `FINE_W` 1 and 6 exact-hit run checked the
+fine codes of every record. The 96 x 4 runs that did not run are the pairwise
+corners `_96x4_d4_4lanes_f6_m63` and `_96x4_d16_1lane_f1_m511`, which pass in
+`make test`, and the sweep's corners `d4_1lane_m63`, `d4_1lane_m511`,
+`d4_4lanes_m511`, `d16_1lane_m63`, `d16_4lanes_m63`, `d16_4lanes_m511` and
+`d4_2lanes_m63`. The one-lane depth-16 exact-hit runs at 4 x 80 drop about
+40% of their events as header-only events (317 of 783, 294 of 766 and 303 of
+713), which the model accepts within its bounds, so those runs check fewer
+hits exactly than their event counts suggest.
 
-On the RTL before fine time, `make sweep SWEEP=_4x4_` passed its 24 runs with
-an empty-event latency of 29 cycles at every phase and position.
-`make sweep SWEEP='_(96x4|4x80)_'` was stopped after 14 of its 40 runs to
-leave the machine to CI, and those 14 passed: the exact-hit and empty-latency
-runs at 96 x 4 with one lane at depth 16 and latency 63, with two and three
-lanes at both depths, and with four lanes at depth 16, each with an
-empty-event latency of 32 cycles at every phase and position. The one-lane
-build failed once with a bus error inside Verilator while the machine was
-loaded, and built and passed when run again on its own. The other corners at
-96 x 4 and 4 x 80, and those at 96 x 80, did not run on that state.
-
-`make sweep` has not run on the RTL with fine time. Its runs that are also
-pairwise corners of `make test`, `FINE_W` 1 and 6 among them, passed there
-(see CI time), and the other sweep corners, among them the fine-time exact-hit
-runs at 96 x 80, have not run.
+The whole sweep, 96 x 80 included, last ran on the RTL before the region
+output register, the trigger-control split and the column's record pick, at
+lower trigger rates: 97 of 97 runs on 49 builds passed, with an empty-event
+latency of 29 cycles at 4 x 4 and 4 x 80 and 32 at 96 x 4 and 96 x 80.
 
 ## What was run
 
@@ -326,8 +318,8 @@ These figures come from an older state or were not measured:
   framer line (see Layout).
 - The CI time on two cores was measured on the state before the late-pulse
   ToT change, the `FINE_W` 0 guards and the proof changes (see CI time).
-- `make sweep` has not run on the RTL with fine time. Its 4 x 4 corners and
-  14 runs at 96 x 4 ran on the RTL before it (see Parameter sweep).
+- `make sweep` ran at 4 x 4 and 4 x 80, and in part at 96 x 4, on the RTL
+  before the late-pulse ToT change, and not at 96 x 80 (see Parameter sweep).
 - `make pnr` did not finish the slice and the trigger control's maps unit
   (see Known issues).
 
