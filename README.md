@@ -463,3 +463,9 @@ None of these is a missing feature, a hang or a known data corruption.
   pixels never convert that way because the front-end model sees an
   injection edge only in its own cycle. The region's front end has no proof
   of its own (the region proof covers the buffer).
+- `empty_latency` never turns fine time on, so at the `FINE_W` 1 and 6
+  corners the empty-event latency is measured with the mode off only.
+- `make test` leaves out the sweep's runs by their `top.sweep_` prefix, and
+  `make sweep` picks its runs by their `_m63` or `_m511` suffix. The two
+  agree for every run today, but a sweep run named otherwise would run in
+  CI and not in the sweep.
