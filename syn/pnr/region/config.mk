@@ -23,3 +23,8 @@ export PLACE_DENSITY = 0.60
 # the region keeps to M5 and brings its power pins out on M5.
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+
+# Hold margin
+# Detailed routing moves the wires of paths that CTS repaired to a few ps, and
+# one input path ended 0.6 ps short at BC, so repair aims 10 ps above zero.
+export HOLD_SLACK_MARGIN = 10
