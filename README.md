@@ -246,7 +246,7 @@ flow's step times.
 | ttc_table | 3,472 | 470 | 695.5 | 26.8 | 923.7 | 13.8 | 0 | 19 | pass |
 | ttc_events | 20,958 | 2,882 | 780.5 | 61.0 | 1,397.1 | 27.5 | 0 | 46 | pass |
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
-| slice (4 x 8 regions, `FINE_W` 4, unclustered clock tree, after clock-tree synthesis) | 124,944 | | 432.0 | 10.1 | | | | | not finished |
+| slice (4 x 8 regions, `FINE_W` 4, region macro before the ToT wait register, unclustered clock tree, after clock-tree synthesis) | 124,944 | | 432.0 | 10.1 | | | | | not finished |
 | slice (4 x 8 regions, `FINE_W` 4, stopped in clock-tree synthesis) | 117,225 | | | -26.1 | | | | | not finished |
 | slice (4 x 8 regions, RTL before fine time, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
@@ -349,7 +349,9 @@ None of these is a missing feature, a hang or a known data corruption.
   flow builds as a separate H-tree of four branches with eight macros each,
   so the pins arrive up to 234 ps apart at BC. Its worst paths are the regions'
   TDC inputs and the `o_hitor` and `o_cfg_dout` outputs into column flops.
-  The third run had not finished routing when this state was written.
+  The third run used the region macro of the RTL before the ToT wait
+  register. It stopped in the pin access step of global routing when the
+  shell that ran it ended, and it was not started again.
   On the RTL before fine time the best figures are those of the
   second run after global routing: 85,951 cells, a worst setup slack of
   +281.8 ps and a worst hold slack of -3.3 ps at BC (a region's `o_req` into
