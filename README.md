@@ -121,10 +121,10 @@ otherwise.
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.5 bits (38.7 with event padding) | `make test` (`encoder.smooth`) |
 | Encoded size of a rate-test cluster record with fine time on | none, reported as measured | 46.4 bits at `FINE_W` 4, 38.9 at `FINE_W` 1 and 51.9 at `FINE_W` 6, without event padding | `make test` (`encoder.smooth`, `encoder.fine_narrow`, `encoder.fine_wide`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
-| Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (997 of 1,003) and 99.5% of branches (814 of 818) over the 163 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 112 of 112 | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. Each of the 29 planted faults of `dv/formal/faults.tsv` fails its proof (`scripts/run_formal.py --faults`) | `make formal` |
-| Mutants | every one killed, at most two waived | 37 of 39 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818) over the 164 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
+| Cover points of the test plan | every one hit | 113 of 113 | `make coverage` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. `dv/formal/faults.tsv` holds 31 planted faults. The 12 of the builder and column proofs were run on this RTL and each fails its proof, and the other 19 failed theirs on the RTL before the late-pulse ToT change, whose files of those proofs are unchanged (`scripts/run_formal.py --faults`) | `make formal` |
+| Mutants | every one killed, at most two waived | 43 of 45 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,186 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
@@ -156,6 +156,12 @@ headers, and ccache compiles the Verilator runtime library once for each set
 of flags. That took the unit builds from 55.5 to 12.3 CPU minutes and their
 runs from 0.7 to 4.9. `make lint` and `make elab` run two tools at a time,
 and `top.rate_48x40_fine`, which has no target, moved to `make rate-fine`.
+
+On the final state, `.ci/run` on a clean clone with an empty `HOME`, pinned
+to three cores while two layouts ran on the others, passed in 55.2 minutes:
+`make lint` and `make elab` 4.1, `make test` 42.5 (174 runs passed, none
+failed or known), `make coverage` 0.1, `make formal` 5.0 and `make mutants`
+3.5. That state has not been timed on two cores.
 
 `make test` is still bound by the CPU. It spends 86 CPU minutes on builds
 (42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and 4 x 80 builds) and
@@ -231,7 +237,7 @@ flow's step times.
 
 | Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Result |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| region (macro, routed up to M5, `FINE_W` 4) | 18,308 | 2,550 | 472.6 | 13.3 | 750.6 | 3.8 | 0 | 130 | pass |
+| region (macro, routed up to M5, `FINE_W` 4, second attempt from the first one's placement) | 17,873 | 2,520 | 411.0 | 19.6 | 756.6 | 7.9 | 0 | 50 | pass |
 | event_builder (16 columns, `FINE_W` 4) | 18,999 | 2,262 | 726.5 | 12.5 | 945.0 | 5.2 | 0 | 133 | pass |
 | timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
 | inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
@@ -250,12 +256,20 @@ flow's step times.
 | slice (4 x 8 regions, `FINE_W` 4, stopped in clock-tree synthesis) | 117,225 | | | -26.1 | | | | | not finished |
 | slice (4 x 8 regions, RTL before fine time, after global routing) | 85,951 | | 281.8 | -3.3 | | | | | not finished |
 
-Every row ran with the present SDC. The region, event builder, hit encoder,
-config and fine-time slice rows ran on the RTL of this state with `FINE_W` 4,
-beside other layouts and simulations on the 8-core machine. Their RTL differs
-from the present files only in comments and simulation assertions (the region
-header comment, the encoder's `a_item_hold`) and in the top's elaboration
-check of `FINE_W`. The timing and inject rows come from an earlier state whose
+Every row ran with the present SDC, beside other layouts and simulations on
+the 8-core machine. The region row ran on the RTL of this state. Its first
+attempt missed hold by 0.6 ps at BC on one input path (17,795 cells, setup
++410.9 ps at WC and +757.4 ps at BC), so the region's config now repairs
+hold to a 10 ps margin, and the second attempt reran the flow from clock-tree
+synthesis on the same placement. The event builder, hit encoder, config and
+fine-time slice rows ran with `FINE_W` 4 on the RTL before the region's ToT
+wait register and the `FINE_W` range guards. The guards leave the event
+builder, encoder and slice netlists exactly as they were (diffed after the
+flow's synthesis step), and the config's files are unchanged, but the slice
+rows used the region macro from before the wait register. Those rows' RTL
+also differs from the present files in comments and simulation assertions
+(the region header comment, the encoder's `a_item_hold`, the merge's
+`a_unfired_fine_zero`) and in the top's elaboration check of `FINE_W`. The timing and inject rows come from an earlier state whose
 RTL of those units is the same as now, and the other rows ran on the RTL
 before fine time. Their files are unchanged, except the framer's, where one
 line adds the new CTRL bit to the fields it leaves unused. With fine codes the
