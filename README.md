@@ -60,8 +60,13 @@ tests against the reference model.
 Each pixel has a discriminator input (`i_disc`) and a fine TDC interface, a
 one-cycle conversion pulse (`i_tdc_hit`) with its code of `FINE_W` bits
 (`i_tdc_code`). The conversion is the hit and sets its crossing, phase and
-code, and the discriminator pulse gives its ToT. The ports, the hit timing and
-the fine-time record field are specified in `doc/interface.rst`.
+code, and the discriminator pulse gives its ToT. A hit whose synchronized
+discriminator is first high in the cycle after its dated cycle, as an edge in
+the synchronizer's setup window gives, takes that pulse for its ToT. We call
+this the late-pulse rule, and some figures below come from the RTL before it,
+as they say.
+The ports, the hit timing and the fine-time record field are specified in
+`doc/interface.rst`.
 
 ## Building and testing
 
@@ -112,7 +117,7 @@ otherwise.
 | Empty-event latency, trigger frame decode to header at the framer, 4 x 4 regions | at most 48 cycles, the same at all nine phases and four positions | 29 cycles at every phase and position | `make test` (`top.empty_latency_4x4`) |
 | Empty-event latency at 96 x 80 regions | as above | 32 cycles at every phase and position | `make test` (`top.empty_latency_96x80`) |
 | Rate point at 48 x 40 regions, one lane, 0.8% clusters, latency 400, 3 MHz triggers, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 74,655 of 74,658 hits (99.996%) and no trigger dropped, lost or incomplete. The 3 missing hits met a full region buffer and their event carries the overflow flag. Peak event queue 11, peak slots 12, lane payload use 72.1% | `make test` (`top.rate_48x40`) |
-| The same rate point with fine time on, `FINE_W` 4 | none, reported as measured | 76,690 of 76,707 hits (99.978%), no trigger dropped, lost or incomplete, and 5 events with the overflow flag, every event as the model predicts. Peak event queue 19, peak slots 20, lane payload use 88.5% | `make rate-fine` (`top.rate_48x40_fine`), run on the RTL before the late-pulse ToT change |
+| The same rate point with fine time on, `FINE_W` 4 | none, reported as measured | 76,690 of 76,707 hits (99.978%), no trigger dropped, lost or incomplete, and 5 events with the overflow flag, every event as the model predicts. Peak event queue 19, peak slots 20, lane payload use 88.5% | `make rate-fine` (`top.rate_48x40_fine`), run on the RTL before the late-pulse rule |
 | Full size, 96 x 80 regions, four lanes, 200 triggers at 3 MHz | every event as the model predicts | 30,282 of 30,285 hits (99.990%), no trigger dropped, lost or incomplete, and the 3 missing hits flagged as overflow | `make test` (`top.rate_96x80`) |
 | Column burst at 96 x 80, one column's 80 regions full of matched records while hits keep arriving | every event as the model predicts | 72 events and 4,833 records as predicted, 34 events with the overflow flag and 10 dropped where the model allows a full slot table | `make test` (`top.column_burst_96x80`) |
 | Truncation at 48 x 40 | events past 1,024 records cut and flagged | 3 events, 2 cut at 1,024 records with the truncated flag and 1 whole at 1,024 | `make test` (`top.truncation_48x40`) |
@@ -123,7 +128,7 @@ otherwise.
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
 | Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818) over the 164 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 113 of 113 | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. `dv/formal/faults.tsv` holds 31 planted faults. The 12 of the builder and column proofs were run on this RTL and each fails its proof, and the other 19 failed theirs on the RTL before the late-pulse ToT change, whose files of those proofs are unchanged (`scripts/run_formal.py --faults`) | `make formal` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. `dv/formal/faults.tsv` holds 31 planted faults. The 12 of the builder and column proofs were run on this RTL and each fails its proof, and the other 19 failed theirs on the RTL before the late-pulse rule, whose files of those proofs are unchanged (`scripts/run_formal.py --faults`) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 of 45 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
@@ -292,7 +297,7 @@ hits and 2% of the others), because the model now predicts triggers lost to
 a full event queue. Before, the 96 x 80 exact-hit runs and the one-lane and
 two-lane depth-16 runs at 96 x 4 and 4 x 80 triggered fewer crossings.
 
-On the RTL with fine time, before the late-pulse ToT change, the 4 x 4 and
+On the RTL with fine time, before the late-pulse rule, the 4 x 4 and
 4 x 80 corners ran in full and 96 x 4 in part, with `scripts/run_tests.py
 --jobs 2` and the sweep's own selection (`make sweep SWEEP=...` runs the same
 runs). The 4 x 80 and the last three 96 x 4 builds were compiled at `-O0`
@@ -333,7 +338,7 @@ These figures come from an older state or were not measured:
 - The CI time on two cores was measured on the state before the late-pulse
   ToT change, the `FINE_W` 0 guards and the proof changes (see CI time).
 - `make sweep` ran at 4 x 4 and 4 x 80, and in part at 96 x 4, on the RTL
-  before the late-pulse ToT change, and not at 96 x 80 (see Parameter sweep).
+  before the late-pulse rule, and not at 96 x 80 (see Parameter sweep).
 - `make pnr` did not finish the slice and the trigger control's maps unit
   (see Known issues).
 
