@@ -128,7 +128,7 @@ otherwise.
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
 | Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818) over the 164 instrumented runs. Every file is at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
 | Cover points of the test plan | every one hit | 113 of 113 | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. `dv/formal/faults.tsv` holds 31 planted faults. The 12 of the builder and column proofs were run on this RTL and each fails its proof, and the other 19 failed theirs on the RTL before the late-pulse rule, whose files of those proofs are unchanged (`scripts/run_formal.py --faults`) | `make formal` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 12 of 12 tasks pass. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, except the trigger control's `a_drop_backlog`, proved to 10 cycles, and lock loss is reached by a cover. Each of the 31 planted faults of `dv/formal/faults.tsv` fails its proof on this RTL (`scripts/run_formal.py --faults`, outside CI) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 of 45 killed, M10 and M21 waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
