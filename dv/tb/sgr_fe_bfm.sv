@@ -176,10 +176,10 @@ module sgr_fe_bfm
 
   // Fine TDC codes. Every leading edge that the model drives, a scheduled
   // pulse or an injection answer, gets a conversion pulse one cycle after
-  // its first high cycle, or in it when the edge converts early. Its code is, in order of preference: the code
-  // given with the pulse, the next code queued for the pixel with
-  // queue_code, or a random one from the seed. A code stays on o_tdc_code
-  // until the pixel's next conversion.
+  // its first high cycle, or in it when the edge converts early. Its code
+  // is, in order of preference: the code given with the pulse, the next
+  // code queued for the pixel with queue_code, or a random one from the
+  // seed. A code stays on o_tdc_code until the pixel's next conversion.
   task automatic set_code_seed(longint unsigned seed);
     code_state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
     if (code_state == 0) code_state = 1;
