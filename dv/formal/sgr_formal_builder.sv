@@ -35,6 +35,7 @@ module sgr_formal_builder
 
   typedef logic [1:0] count_t;
   typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
+  localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
 
   logic init_r = 1'b1;
   logic [4:0] clear_cycles_r;
@@ -340,14 +341,12 @@ module sgr_formal_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     merging || u_builder.u_merge.g_group[0].fifo_count == '0);
   for (genvar k = 0; k < 2; k++) begin : g_group_check
-    localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
-    logic [$bits(col_record_t)+FINE_BITS-1:0] stored;
     col_record_t entry;
+    fine_t codes;
 
     // Group FIFO entries hold the record above its fine codes
-    assign stored = u_builder.u_merge.g_group[0].u_fifo.mem_r[
+    assign {entry, codes} = u_builder.u_merge.g_group[0].u_fifo.mem_r[
         1'(u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r + 1'(k))];
-    assign entry = stored[$bits(stored)-1:FINE_BITS];
 
     a_group_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -355,8 +354,6 @@ module sgr_formal_builder
           || entry.slot == current[SLOT_W-1:0]);
 
     // Pixels that did not fire carry zero codes, as the column sends them
-    fine_t codes;
-    assign codes = stored[FINE_BITS-1:0];
     for (genvar p = 0; p < REGION_PIXELS; p++) begin : g_unfired
       a_group_unfired :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -372,7 +369,6 @@ module sgr_formal_builder
   localparam logic [1:0] WATCH_NONE = 2'd0;
   localparam logic [1:0] WATCH_GROUP = 2'd1;
   localparam logic [1:0] WATCH_ITEM = 2'd2;
-  localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
 
   logic [REGION_COLS-1:0] col_pop;
   logic clear_last_r;
