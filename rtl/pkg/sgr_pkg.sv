@@ -59,6 +59,11 @@ package sgr_pkg;
   localparam int unsigned GEARBOX_CYCLES = 33;
   localparam int unsigned ALIGN_INTERVAL = 256;
 
+  // Cluster building
+  localparam int unsigned CLUSTER_OPEN_RECORDS = 32;
+  localparam int unsigned CLUSTER_OPEN_CLUSTERS = 16;
+  localparam int unsigned CLUSTER_STORE_DEPTH = 64;
+
   // Registers
   localparam int unsigned REG_ADDR_W = 5;
   localparam int unsigned REG_DATA_W = 16;
@@ -152,7 +157,8 @@ package sgr_pkg;
 
   // CTRL register fields
   typedef struct packed {
-    logic [9:0] reserved;
+    logic [8:0] reserved;
+    logic cluster_enable;
     logic fine_enable;
     logic selftrig_enable;
     logic autotrig_enable;
@@ -327,11 +333,20 @@ package sgr_pkg;
     ENC_END = 2'd2
   } enc_kind_e;
 
+  // cluster is the event's record format, valid with a header item
   typedef struct packed {
     enc_kind_e kind;
+    logic cluster;
     header_t header;
     col_record_t record;
   } enc_item_t;
+
+  // Cluster builder to hit encoder, valid with a record item of a cluster-format event
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic split;
+  } cluster_mark_t;
 
   // Hit encoder to framer
   typedef struct packed {
