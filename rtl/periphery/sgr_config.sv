@@ -50,6 +50,7 @@ module sgr_config
     input  logic                                                  i_cnt_incomplete,
     input  logic                                                  i_cnt_truncated,
     input  logic                                                  i_cnt_internal_error,
+    input  logic                                                  i_cnt_cluster_error,
     input  logic                                                  i_summary_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the lost record count is counted here
@@ -58,7 +59,7 @@ module sgr_config
     output logic            [      N_COUNTERS-1:0][COUNTER_W-1:0] o_counters
 );
 
-  localparam int unsigned CTRL_W = 6;
+  localparam int unsigned CTRL_W = 7;
   localparam int unsigned INJ_DELAY_W = 8;
   localparam int unsigned INJ_PHASE_W = 4;
   localparam int unsigned INJ_W = INJ_DELAY_W + INJ_PHASE_W;
@@ -473,7 +474,7 @@ module sgr_config
     incr[CNT_TMR_CORRECTIONS] = INCR_W'(correct_count);
     incr[CNT_STROBE_ERRORS] = INCR_W'(i_cnt_strobe_error);
     incr[CNT_LATENCY_REJECTS] = INCR_W'(latency_reject);
-    incr[CNT_INTERNAL_ERRORS] = INCR_W'(i_cnt_internal_error);
+    incr[CNT_INTERNAL_ERRORS] = INCR_W'(i_cnt_internal_error) + INCR_W'(i_cnt_cluster_error);
     incr[CNT_REPLY_DROPS] = INCR_W'(i_reply_drop);
   end
 

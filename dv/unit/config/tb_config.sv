@@ -47,7 +47,7 @@ module tb_config #(
   logic reply_valid;
   reply_t reply;
   logic reply_drop;
-  logic [10:0] cnt_in;
+  logic [11:0] cnt_in;
   logic summary_valid;
   matrix_summary_t summary;
   logic [N_COUNTERS-1:0][COUNTER_W-1:0] counters;
@@ -94,6 +94,7 @@ module tb_config #(
       .i_cnt_incomplete    (cnt_in[6]),
       .i_cnt_truncated     (cnt_in[7]),
       .i_cnt_internal_error(cnt_in[8]),
+      .i_cnt_cluster_error (cnt_in[9]),
       .i_summary_valid     (summary_valid),
       .i_summary           (summary),
       .o_counters          (counters)
@@ -122,8 +123,9 @@ module tb_config #(
   int pending_tmr;
   int pending_rejects;
 
-  // Counter inputs mapped to counter indices
-  int cnt_index[11] = '{
+  // Counter inputs mapped to counter indices. Both internal-error inputs
+  // add to one counter.
+  int cnt_index[12] = '{
       CNT_CMD_ERRORS,
       CNT_LOCK_LOSSES,
       CNT_STROBE_ERRORS,
@@ -132,6 +134,7 @@ module tb_config #(
       CNT_LOST,
       CNT_INCOMPLETE,
       CNT_TRUNCATED,
+      CNT_INTERNAL_ERRORS,
       CNT_INTERNAL_ERRORS,
       CNT_REPLY_DROPS,
       CNT_LOST_RECORDS
@@ -162,7 +165,7 @@ module tb_config #(
   function automatic int write_mask(input int addr);
     case (addr)
       REG_LATENCY: return 16'h01FF;
-      REG_CTRL: return 16'h003F;
+      REG_CTRL: return 16'h007F;
       REG_SERVICE_RATIO, REG_SELFTRIG: return 16'hFFFF;
       REG_INJ_CONF: return 16'hF0FF;
       REG_PIXCFG_CTRL: return 16'h00FF;
@@ -268,6 +271,7 @@ module tb_config #(
   bit random_counts = 0;
   bit dense = 0;
   bit clear_now;
+  bit [11:0] forced_pulses = '0;
   task automatic counter_cycle();
     int inc[N_COUNTERS];
     for (int i = 0; i < N_COUNTERS; i++) begin
@@ -280,14 +284,18 @@ module tb_config #(
     reply_drop <= 1'b0;
     summary_valid <= 1'b0;
     summary <= '0;
-    if (random_counts) begin
-      bit [10:0] pulses;
+    if (random_counts || forced_pulses != '0) begin
+      bit [11:0] pulses;
       int ovf;
-      pulses = dense ? 11'($urandom) | 11'($urandom) : 11'($urandom) & 11'($urandom);
-      cnt_in <= {2'b0, pulses[8:0]};
-      reply_drop <= pulses[9];
-      for (int k = 0; k < 10; k++) if (pulses[k]) inc[cnt_index[k]]++;
-      if (pulses[10]) begin
+      pulses = '0;
+      if (random_counts)
+        pulses = dense ? 12'($urandom) | 12'($urandom) : 12'($urandom) & 12'($urandom);
+      pulses |= forced_pulses;
+      forced_pulses = '0;
+      cnt_in <= {2'b0, pulses[9:0]};
+      reply_drop <= pulses[10];
+      for (int k = 0; k < 11; k++) if (pulses[k]) inc[cnt_index[k]]++;
+      if (pulses[11]) begin
         ovf = ($urandom_range(3) == 0) ? int'($urandom_range(8191)) : int'($urandom_range(3));
         summary_valid <= 1'b1;
         summary.overflows <= 13'(ovf);
@@ -526,9 +534,9 @@ module tb_config #(
       endcase
       1:
       case (copy)
-        0: dut.u_ctrl.copy0_r[$urandom_range(5)] ^= 1'b1;
-        1: dut.u_ctrl.copy1_r[$urandom_range(5)] ^= 1'b1;
-        default: dut.u_ctrl.copy2_r[$urandom_range(5)] ^= 1'b1;
+        0: dut.u_ctrl.copy0_r[$urandom_range(6)] ^= 1'b1;
+        1: dut.u_ctrl.copy1_r[$urandom_range(6)] ^= 1'b1;
+        default: dut.u_ctrl.copy2_r[$urandom_range(6)] ^= 1'b1;
       endcase
       2:
       case (copy)
@@ -594,59 +602,111 @@ module tb_config #(
     check_read(REG_CNT_TMR_CORRECTIONS);
   endtask
 
-  // CTRL bit 5: reset value, the cycle a write reaches o_ctrl, read back and upsets
-  task automatic write_fine_enable(input bit value);
-    int lanes_and_modes;
+  // CTRL bits 5 (fine time) and 6 (cluster building): reset value, the cycle
+  // a write reaches o_ctrl, read back and upsets
+  function automatic bit ctrl_bit(input int index);
+    return (index == 6) ? ctrl.cluster_enable : ctrl.fine_enable;
+  endfunction
+
+  task automatic write_mode_bit(input int index, input bit value);
+    int others;
     bit previous;
-    lanes_and_modes = m_reg[REG_CTRL] & 16'h001F;
-    previous = m_reg[REG_CTRL][5];
+    others = m_reg[REG_CTRL] & ~(1 << index) & 16'h007F;
+    previous = m_reg[REG_CTRL][index];
     req_reg = '0;
     req_reg.wr_valid = 1'b1;
     req_reg.addr = REG_CTRL;
-    req_reg.data = 16'(lanes_and_modes | (int'(value) << 5));
+    req_reg.data = 16'(others | (int'(value) << index));
     req_cmd = 1;
-    m_reg[REG_CTRL] = lanes_and_modes | (int'(value) << 5);
+    m_reg[REG_CTRL] = others | (int'(value) << index);
     wait_cycles(1);
     if (!reg_cmd.wr_valid) fail("CTRL write not on the command port");
-    if (ctrl.fine_enable !== previous) fail("fine-time bit changed in the cycle of its write");
+    if (ctrl_bit(index) !== previous)
+      fail($sformatf("CTRL bit %0d changed in the cycle of its write", index));
     wait_cycles(1);
-    if (ctrl.fine_enable !== value) fail("fine-time bit not changed in the cycle after its write");
+    if (ctrl_bit(index) !== value)
+      fail($sformatf("CTRL bit %0d not changed in the cycle after its write", index));
     check_outputs();
     check_read(REG_CTRL);
   endtask
 
-  task automatic test_fine_enable();
-    write_fine_enable(1'b0);
-    write_fine_enable(1'b1);
-    write_fine_enable(1'b0);
-    write_fine_enable(1'b1);
-    write_reg(REG_CTRL, 16'hFFE0);
-    check_read(REG_CTRL);
-    check_outputs();
-    if (ctrl.fine_enable !== 1'b1) fail("fine-time bit lost in a write of the reserved bits");
-
-    // One copy of bit 5 upset, at either value
+  task automatic upset_mode_bit(input int index);
     for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < 3; c++) begin
         case (c)
-          0: dut.u_ctrl.copy0_r[5] ^= 1'b1;
-          1: dut.u_ctrl.copy1_r[5] ^= 1'b1;
-          default: dut.u_ctrl.copy2_r[5] ^= 1'b1;
+          0: dut.u_ctrl.copy0_r[index] ^= 1'b1;
+          1: dut.u_ctrl.copy1_r[index] ^= 1'b1;
+          default: dut.u_ctrl.copy2_r[index] ^= 1'b1;
         endcase
         pending_tmr++;
         wait_cycles(1);
         check_outputs();
         wait_cycles(1);
-        if (dut.u_ctrl.copy0_r[5] !== dut.u_ctrl.copy1_r[5] ||
-            dut.u_ctrl.copy1_r[5] !== dut.u_ctrl.copy2_r[5])
-          fail("fine-time bit copy not corrected");
+        if (dut.u_ctrl.copy0_r[index] !== dut.u_ctrl.copy1_r[index] ||
+            dut.u_ctrl.copy1_r[index] !== dut.u_ctrl.copy2_r[index])
+          fail($sformatf("CTRL bit %0d copy not corrected", index));
         check_outputs();
         wait_cycles(4);
         check_internal_counters();
       end
-      write_fine_enable(round == 0 ? 1'b0 : 1'b1);
+      write_mode_bit(index, round == 0 ? 1'b0 : 1'b1);
     end
+  endtask
+
+  task automatic test_mode_bits();
+    for (int index = 5; index <= 6; index++) begin
+      write_mode_bit(index, 1'b0);
+      write_mode_bit(index, 1'b1);
+      write_mode_bit(index, 1'b0);
+      write_mode_bit(index, 1'b1);
+    end
+
+    // Each bit alone while the other holds its value
+    write_mode_bit(6, 1'b0);
+    if (ctrl.fine_enable !== 1'b1) fail("fine-time bit lost in a write of the cluster bit");
+    write_mode_bit(5, 1'b0);
+    write_mode_bit(6, 1'b1);
+    if (ctrl.fine_enable !== 1'b0) fail("fine-time bit set by a write of the cluster bit");
+    write_mode_bit(5, 1'b1);
+    if (ctrl.cluster_enable !== 1'b1) fail("cluster bit lost in a write of the fine-time bit");
+
+    write_reg(REG_CTRL, 16'hFFE0);
+    check_read(REG_CTRL);
+    check_outputs();
+    if (ctrl.fine_enable !== 1'b1) fail("fine-time bit lost in a write of the reserved bits");
+    if (ctrl.cluster_enable !== 1'b1) fail("cluster bit lost in a write of the reserved bits");
+
+    // One copy of either bit upset, at either value
+    upset_mode_bit(5);
+    upset_mode_bit(6);
+
+    // Both bits upset in different copies in one cycle: one correction cycle
+    dut.u_ctrl.copy0_r[5] ^= 1'b1;
+    dut.u_ctrl.copy2_r[6] ^= 1'b1;
+    pending_tmr++;
+    wait_cycles(2);
+    check_outputs();
+    wait_cycles(4);
+    check_internal_counters();
     check_read(REG_CNT_TMR_CORRECTIONS);
+  endtask
+
+  // Both internal-error inputs in one cycle add 2, each alone adds 1
+  task automatic test_internal_errors();
+    int start_count;
+    start_count   = int'(counters[CNT_INTERNAL_ERRORS]);
+    forced_pulses = 12'h300;
+    wait_cycles(1);
+    forced_pulses = 12'h200;
+    wait_cycles(1);
+    forced_pulses = 12'h100;
+    wait_cycles(1);
+    forced_pulses = 12'h300;
+    wait_cycles(4);
+    if (start_count <= 65535 - 6 && int'(counters[CNT_INTERNAL_ERRORS]) != start_count + 6)
+      fail($sformatf(
+           "internal errors exp %0d seen %0d", start_count + 6, counters[CNT_INTERNAL_ERRORS]));
+    check_read(REG_CNT_INTERNAL_ERRORS);
   endtask
 
   // Random increments, saturation and the clear pulse
@@ -797,8 +857,10 @@ module tb_config #(
     req_cmd = 1;
     wait_cycles(100);
     if (ctrl.fine_enable !== 1'b1) fail("fine-time bit not set before the reset test");
+    if (ctrl.cluster_enable !== 1'b1) fail("cluster bit not set before the reset test");
     do_reset();
     if (ctrl.fine_enable !== 1'b0) fail("fine-time bit not 0 after reset");
+    if (ctrl.cluster_enable !== 1'b0) fail("cluster bit not 0 after reset");
     req_reg = '0;
     req_reg.rd_valid = 1'b1;
     req_reg.addr = REG_CTRL;
@@ -836,7 +898,8 @@ module tb_config #(
     test_tmr();
     test_pixcfg();
     test_counters();
-    test_fine_enable();
+    test_internal_errors();
+    test_mode_bits();
     test_reset();
 
     if (errors != 0) $fatal(1, "config seed=%0d: %0d errors", seed, errors);
