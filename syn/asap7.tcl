@@ -21,6 +21,15 @@ foreach name {
 }
 set dff_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
+# Register file macro of the cluster builder's record store. Its library has
+# a single typical corner, which we time with the slow-corner cells.
+set macro_liberty_files [list $lib_dir/fakeregfile_64x64.lib]
+foreach path $macro_liberty_files {
+  if {![file isfile $path]} {
+    error "missing library $path"
+  }
+}
+
 # Cells the platform excludes, and its synthesis driver, load and tie cells
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set driver_cell BUFx2_ASAP7_75t_R

@@ -5,7 +5,7 @@ suppress_msg 1212
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 
-foreach lib [concat $liberty_files $::env(SYN_MODELS)] {
+foreach lib [concat $liberty_files $macro_liberty_files $::env(SYN_MODELS)] {
   read_liberty $lib
 }
 read_verilog $out/sta_netlist.v

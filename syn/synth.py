@@ -13,6 +13,7 @@ from pathlib import Path
 BOUNDARY_DELAY_PS = 150
 REGIONS = 96 * 80
 COLUMNS = 96
+MACROS = ("fakeregfile_64x64",)
 
 
 class FlowError(Exception):
@@ -49,13 +50,14 @@ def run_tool(command, env, log, what):
         raise FlowError(f"{what} failed (exit {result.returncode}), see {log}")
 
 
-def synthesize(name, block, env, out_root):
+def synthesize(name, block, env, out_root, ram_macros=True):
     out = out_root / name
     out.mkdir(parents=True, exist_ok=True)
     for stale in ("netlist.v", "stat.txt", "paths.txt", "timing.rpt", "model.lib"):
         (out / stale).unlink(missing_ok=True)
     block_env = dict(env, SYN_TOP=name, SYN_PARAMS=block["params"],
-                     SYN_BOXES=",".join(block["boxes"]) or "-", SYN_OUT=str(out))
+                     SYN_BOXES=",".join(block["boxes"]) or "-", SYN_OUT=str(out),
+                     SYN_RAM_MACROS="1" if ram_macros else "0")
     start = time.monotonic()
     run_tool(["yosys", "-q", "-l", str(out / "yosys.log"), "-c", "syn/synth_block.tcl"],
              block_env, out / "yosys.out", f"yosys {name}")
@@ -110,7 +112,9 @@ INSTANCE_PARAMETER = re.compile(r"^    \.(\w+)\((\d+)'b([01]+)\),?$")
 
 def gate_netlist(top, params, name, blocks, env, out_root, jobs):
     """Write one netlist of TOP in which each kept child of syn/blocks is a module
-    of its own, synthesized once for the parameters that its instances get."""
+    of its own, synthesized once for the parameters that its instances get. The
+    RAMs stay flops, because the register file macro has no simulation model
+    with its ports."""
     start = time.monotonic()
     found = {top: params}
     done = []
@@ -121,7 +125,7 @@ def gate_netlist(top, params, name, blocks, env, out_root, jobs):
     def submit(pool, module):
         run_env = dict(env, SYN_NETLIST_NAME=name) if module == top else env
         return pool.submit(synthesize, module, {"params": found[module], "boxes": kept(module)},
-                           run_env, out_root)
+                           run_env, out_root, False)
 
     def strip_parameters(module):
         """Drop the parameters of the kept instances and return the children found."""
@@ -214,7 +218,7 @@ PERIOD_LINE = re.compile(r"^period (\d+)$")
 
 def parse_stat(path, name, boxes):
     cells = area = None
-    flops = box_cells = 0
+    flops = box_cells = macros = 0
     in_cells = False
     for line in path.read_text().splitlines():
         match = STAT_CELLS.match(line)
@@ -231,6 +235,8 @@ def parse_stat(path, name, boxes):
             count, cell = int(match.group(1)), match.group(2)
             if cell in boxes:
                 box_cells += count
+            elif cell in MACROS:
+                macros += count
             elif cell.startswith("DFF"):
                 flops += count
             continue
@@ -241,7 +247,7 @@ def parse_stat(path, name, boxes):
         area = 0.0
     if cells is None or area is None:
         raise FlowError(f"{path}: no cell count or area for {name}")
-    return {"cells": cells - box_cells, "flops": flops, "area": area}
+    return {"cells": cells - box_cells - macros, "flops": flops, "macros": macros, "area": area}
 
 
 def parse_paths(path):
@@ -376,6 +382,14 @@ def write_report(results, over, assumed, out_root, complete, period, jobs, wall,
         lines.append(f"| {name} | {result['cells']} | {result['flops']} | "
                      f"{result['area']:.1f} | {worst['slack']:.0f} | {worst['depth']} | "
                      f"{worst['start']} | {worst['end']} | {result['untimed']} |")
+    with_macros = [name for name, result in results.items() if result["macros"]]
+    if with_macros:
+        lines.append("")
+        for name in with_macros:
+            lines.append(f"{name} holds {results[name]['macros']} register file macros "
+                         f"({', '.join(MACROS)}), counted in its area but not in its cells or "
+                         f"flops. The macro library has one typical corner, timed here with the "
+                         f"slow-corner cells.")
 
     if complete:
         per_column = ("sgr_column", "sgr_column_base")

@@ -16,9 +16,12 @@ foreach box [split $::env(SYN_BOXES) ","] {
     lappend slang_args --blackboxed-module $box
   }
 }
+if {$::env(SYN_RAM_MACROS)} {
+  lappend slang_args -D SGR_RAM_MACROS
+}
 
-# Cells as black boxes, then the RTL
-foreach lib $liberty_files {
+# Cells and macros as black boxes, then the RTL
+foreach lib [concat $liberty_files $macro_liberty_files] {
   read_liberty -lib -overwrite $lib
 }
 read_slang {*}$slang_args
@@ -34,7 +37,7 @@ insbuf -buf {*}$buffer_cell
 check -assert -mapped
 
 set liberty_args {}
-foreach lib $liberty_files {
+foreach lib [concat $liberty_files $macro_liberty_files] {
   lappend liberty_args -liberty $lib
 }
 tee -o $out/stat.txt stat {*}$liberty_args
