@@ -21,6 +21,7 @@ module tb_encoder
   logic word_ready = 1'b1;
   logic [REGION_PIXELS-1:0][FINE_W-1:0] item_fine = '0;
   logic fine_enable = 1'b0;
+  cluster_mark_t item_mark = '0;
 
   always #(HALF_PERIOD) clk = ~clk;
 
@@ -32,6 +33,7 @@ module tb_encoder
       .i_item_valid (item_valid),
       .i_item       (item),
       .i_item_fine  (item_fine),
+      .i_item_mark  (item_mark),
       .i_fine_enable(fine_enable),
       .o_item_ready (item_ready),
       .o_word_valid (word_valid),
@@ -314,6 +316,16 @@ module tb_encoder
     int unsigned whole = 0;
     stream_pos = 0;
     ran_out = 1'b0;
+    if (ev.records.size() > 0) begin
+      int unsigned format_bit;
+      cut_mode = ev.cut;
+      held_errors.delete();
+      format_bit = take_bits(1);
+      if (!ran_out && format_bit != 0)
+        $error("encoder seed %0d event %0d: format bit expected 0 seen %0d", seed, events_checked,
+               format_bit);
+      cut_mode = 1'b0;
+    end
     foreach (ev.records[i]) begin
       col_record_t r;
       int form, col, row, start;
