@@ -423,8 +423,8 @@ module sgr_hit_encoder
       fine = '0;
       fine_length = '0;
     end
-    if (s2_follows_r) begin
-      fine = fine | ({1'b1, FINE_CODE_W'(0)} >> fine_length);
+    if (s2_cluster_r) begin
+      fine = fine | ({s2_follows_r, FINE_CODE_W'(0)} >> fine_length);
       fine_length = fine_length + 1'b1;
     end
   end

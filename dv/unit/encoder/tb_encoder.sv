@@ -10,6 +10,7 @@ module tb_encoder
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned HEADER_LATENCY_MAX = 3;
   localparam real RATE_BITS_MAX = 40.0;
+  localparam real CLUSTER_RATE_EXTRA_MAX = 2.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,8 +57,11 @@ module tb_encoder
     header_t header;
     col_record_t records[$];
     fine_codes_t fines[$];
+    cluster_mark_t marks[$];
     bit fine;
+    bit cluster;
     bit check_example;
+    bit check_cluster_example;
     bit cut;
   } exp_event_t;
 
@@ -69,6 +73,51 @@ module tb_encoder
   longint unsigned measure_bits = 0;
   longint unsigned measure_records = 0;
   longint unsigned measure_words = 0;
+  longint unsigned measure_events = 0;
+  longint unsigned measure_clusters = 0;
+
+  // Cluster format counts, each with a floor at the end of the run
+  int unsigned cluster_events = 0;
+  int unsigned cluster_records_checked = 0;
+  int unsigned clusters_checked = 0;
+  int unsigned multi_member_clusters = 0;
+  int unsigned near_positions = 0;
+  int unsigned far_positions = 0;
+  int unsigned splits_checked = 0;
+  int unsigned cut_cluster_events = 0;
+
+  // Cluster format of each event: 0 plain, 1 clusters, 2 either at random
+  int unsigned cluster_policy = 0;
+  int unsigned cluster_pct = 50;
+
+  // Neighbour position codes nnn of the cluster code, as column and row steps
+  localparam int NEAR_STEPS[8][2] = '{
+      '{0, 1},
+      '{1, -1},
+      '{1, 0},
+      '{1, 1},
+      '{0, -1},
+      '{-1, -1},
+      '{-1, 0},
+      '{-1, 1}
+  };
+
+  // Two-member cluster worked from the cluster code rules: the record of the
+  // record code example at column 5, row 2 with the split mark, then pixel 0
+  // of column 6, row 1 at phase 7 and ToT 9
+  localparam string CLUSTER_EXAMPLE_BITS = {
+    "1",
+    "101000000010",
+    "1",
+    "1011000100010000111100",
+    "1",
+    "0001",
+    "10101010",
+    "00111",
+    "1001",
+    "0"
+  };
+  string cluster_example_bits;
 
   // Normative examples of the record code section, the second with fine codes 9 and 2
   localparam string EXAMPLE_BITS = "1000100000101011000100010000111100";
@@ -91,10 +140,46 @@ module tb_encoder
     ev.header = '0;
     ev.records.delete();
     ev.fines.delete();
+    ev.marks.delete();
     ev.fine = 1'b0;
+    ev.cluster = 1'b0;
     ev.check_example = 1'b0;
+    ev.check_cluster_example = 1'b0;
     ev.cut = 1'b0;
     return ev;
+  endfunction
+
+  function automatic cluster_mark_t make_mark(bit first, bit last, bit split);
+    cluster_mark_t mark;
+    mark.first = first;
+    mark.last  = last;
+    mark.split = split;
+    return mark;
+  endfunction
+
+  // Cuts the records into clusters of consecutive records, 1 to max_size long
+  function automatic void mark_clusters(ref exp_event_t ev, input int unsigned max_size);
+    int unsigned left = 0;
+    bit split = 1'b0;
+    ev.cluster = 1'b1;
+    ev.marks.delete();
+    foreach (ev.records[i]) begin
+      bit first = (left == 0);
+      if (first) begin
+        left  = 1 + $urandom % max_size;
+        split = ($urandom % 4) == 0;
+      end
+      left--;
+      // A cut event may stop inside a cluster
+      ev.marks.push_back(make_mark(
+                         first, left == 0 || (i == ev.records.size() - 1 && !ev.cut), split));
+    end
+  endfunction
+
+  // Format of the next event under the cluster policy
+  function automatic bit pick_cluster();
+    if (cluster_policy == 2) return ($urandom % 100) < cluster_pct;
+    return cluster_policy[0];
   endfunction
 
   // Driver, working on falling edges
@@ -134,29 +219,38 @@ module tb_encoder
   task automatic wait_taken();
     do @(negedge clk); while (!taken);
   endtask
-  task automatic send(input enc_item_t next, input fine_codes_t fine);
+  // Marks outside a record of a cluster-format event, and the format field
+  // outside a header, carry junk that the encoder must ignore
+  task automatic send(input enc_item_t next, input fine_codes_t fine,
+                      input cluster_mark_t mark = cluster_mark_t'($urandom));
+    if (next.kind != ENC_HEADER) next.cluster = 1'($urandom);
     item = next;
     item_fine = fine;
+    item_mark = mark;
     item_valid = 1'b1;
     wait_taken();
     item_valid = 1'b0;
     item_fine  = fine_codes_t'({$urandom, $urandom, $urandom});
+    item_mark  = cluster_mark_t'($urandom);
     while (($urandom % 100) < gap_pct) @(negedge clk);
   endtask
 
   task automatic send_event(input exp_event_t ev);
     enc_item_t next;
     while (ev.fines.size() < ev.records.size()) ev.fines.push_back(random_fine());
+    if (!ev.cluster && !ev.check_example && pick_cluster()) mark_clusters(ev, 8);
     expected.push_back(ev);
     next = '0;
     next.kind = ENC_HEADER;
+    next.cluster = ev.cluster;
     next.header = ev.header;
     send(next, fine_codes_t'({$urandom, $urandom, $urandom}));
     foreach (ev.records[i]) begin
       next = '0;
       next.kind = ENC_RECORD;
       next.record = ev.records[i];
-      send(next, ev.fines[i]);
+      if (ev.cluster) send(next, ev.fines[i], ev.marks[i]);
+      else send(next, ev.fines[i]);
     end
     if (!ev.cut) begin
       next = '0;
@@ -308,9 +402,20 @@ module tb_encoder
     return 2;
   endfunction
 
+  // A position is a neighbour when the regions share an edge or a corner
+  function automatic int near_code(int prev_col, int prev_row, int col, int row);
+    for (int n = 0; n < 8; n++)
+    if (col - prev_col == NEAR_STEPS[n][0] && row - prev_row == NEAR_STEPS[n][1]) return n;
+    return -1;
+  endfunction
+
+  // The address is relative to the previous record of a plain event, and to
+  // the previous cluster's first member in a cluster-format event
   function automatic void check_event(exp_event_t ev);
     int prev_col = 0;
     int prev_row = 0;
+    int member_col = 0;
+    int member_row = 0;
     int unsigned total_bits;
     int unsigned words_needed;
     int unsigned whole = 0;
@@ -321,9 +426,14 @@ module tb_encoder
       cut_mode = ev.cut;
       held_errors.delete();
       format_bit = take_bits(1);
-      if (!ran_out && format_bit != 0)
-        $error("encoder seed %0d event %0d: format bit expected 0 seen %0d", seed, events_checked,
-               format_bit);
+      if (!ran_out && format_bit != int'(ev.cluster))
+        $error(
+            "encoder seed %0d event %0d: format bit expected %0d seen %0d",
+            seed,
+            events_checked,
+            ev.cluster,
+            format_bit
+        );
       cut_mode = 1'b0;
     end
     foreach (ev.records[i]) begin
@@ -334,11 +444,39 @@ module tb_encoder
       int unsigned shared_phase;
       bit all_same;
       phase_t first_phase;
+      bit opens;
       r = ev.records[i];
       start = stream_pos;
       cut_mode = ev.cut;
       held_errors.delete();
-      if (take_bits(1) == 0) begin
+      opens = !ev.cluster || ev.marks[i].first;
+      if (!opens) begin
+        int expected_near = near_code(member_col, member_row, int'(r.col), int'(r.row));
+        int code = -1;
+        if (take_bits(1) == 0) begin
+          code = int'(take_bits(3));
+          col  = member_col + NEAR_STEPS[code][0];
+          row  = member_row + NEAR_STEPS[code][1];
+          near_positions++;
+        end else begin
+          col = int'(take_bits(7));
+          row = int'(take_bits(7));
+          far_positions++;
+        end
+        if (col != int'(r.col) || row != int'(r.row) || code != expected_near)
+          report($sformatf(
+                 "encoder seed %0d event %0d record %0d: position expected %0d,%0d (code %0d) seen %0d,%0d (code %0d)",
+                 seed,
+                 events_checked,
+                 i,
+                 r.col,
+                 r.row,
+                 expected_near,
+                 col,
+                 row,
+                 code
+                 ));
+      end else if (take_bits(1) == 0) begin
         form = 0;
         col  = prev_col;
         row  = prev_row + 1 + int'(take_bits(3));
@@ -351,7 +489,7 @@ module tb_encoder
         col  = int'(take_bits(7));
         row  = int'(take_bits(7));
       end
-      if (col != int'(r.col) || row != int'(r.row))
+      if (opens && (col != int'(r.col) || row != int'(r.row)))
         report($sformatf(
                "encoder seed %0d event %0d record %0d: address expected %0d,%0d seen %0d,%0d",
                seed,
@@ -362,7 +500,7 @@ module tb_encoder
                col,
                row
                ));
-      if (form != expected_form(prev_col, prev_row, int'(r.col), int'(r.row)))
+      if (opens && form != expected_form(prev_col, prev_row, int'(r.col), int'(r.row)))
         report($sformatf(
                "encoder seed %0d event %0d record %0d: address form expected %0d seen %0d",
                seed,
@@ -373,9 +511,26 @@ module tb_encoder
                ),
                form
                ));
-      prev_col = int'(r.col);
-      prev_row = int'(r.row);
-      hitmap   = decode_tree();
+      if (opens) begin
+        prev_col = int'(r.col);
+        prev_row = int'(r.row);
+      end
+      if (opens && ev.cluster) begin
+        int unsigned split = take_bits(1);
+        if (split != int'(ev.marks[i].split))
+          report($sformatf(
+                 "encoder seed %0d event %0d record %0d: split bit expected %0d seen %0d",
+                 seed,
+                 events_checked,
+                 i,
+                 ev.marks[i].split,
+                 split
+                 ));
+        if (split) splits_checked++;
+      end
+      member_col = int'(r.col);
+      member_row = int'(r.row);
+      hitmap = decode_tree();
       if (hitmap != r.data.hitmap)
         report($sformatf(
                "encoder seed %0d event %0d record %0d: hitmap expected %h seen %h",
@@ -461,6 +616,18 @@ module tb_encoder
           end
         end
       end
+      if (ev.cluster) begin
+        int unsigned follow = take_bits(1);
+        if (follow != int'(!ev.marks[i].last))
+          report($sformatf(
+                 "encoder seed %0d event %0d record %0d: follow bit expected %0d seen %0d",
+                 seed,
+                 events_checked,
+                 i,
+                 !ev.marks[i].last,
+                 follow
+                 ));
+      end
       if (ev.check_example && i == 1) begin
         string seen = "";
         string wanted;
@@ -475,6 +642,7 @@ module tb_encoder
       if (measuring) begin
         measure_bits += longint'(stream_pos - start);
         measure_records++;
+        if (opens) measure_clusters++;
       end
       cut_mode = 1'b0;
       if (ran_out) break;
@@ -482,6 +650,23 @@ module tb_encoder
       whole++;
       records_checked++;
       if (ev.fine) fine_records_checked++;
+      if (ev.cluster) begin
+        cluster_records_checked++;
+        if (ev.marks[i].first) clusters_checked++;
+        if (!ev.marks[i].first && ev.marks[i].last) multi_member_clusters++;
+      end
+    end
+    if (ev.check_cluster_example) begin
+      cluster_example_bits = "";
+      for (int b = 0; b < stream_pos; b++)
+      cluster_example_bits = {cluster_example_bits, stream[b] ? "1" : "0"};
+      if (cluster_example_bits != CLUSTER_EXAMPLE_BITS)
+        $error(
+            "encoder seed %0d: cluster example expected %s seen %s",
+            seed,
+            CLUSTER_EXAMPLE_BITS,
+            cluster_example_bits
+        );
     end
     cut_mode = 1'b0;
     if (ev.cut) begin
@@ -495,6 +680,7 @@ module tb_encoder
             whole
         );
       cut_records += whole;
+      if (ev.cluster) cut_cluster_events++;
       return;
     end
     total_bits   = stream_pos;
@@ -513,7 +699,10 @@ module tb_encoder
              "encoder seed %0d event %0d: padding bit %0d is not zero", seed, events_checked, b));
       break;
     end
-    if (measuring) measure_words += stream_words;
+    if (measuring) begin
+      measure_words += stream_words;
+      measure_events++;
+    end
   endfunction
 
   // The example's codes at other widths, from the same rule
@@ -534,6 +723,7 @@ module tb_encoder
       check_event(ev);
       if (ev.fine) fine_events++;
       else plain_events++;
+      if (ev.cluster) cluster_events++;
       events_checked++;
     end
     in_event = 1'b0;
@@ -741,9 +931,9 @@ module tb_encoder
   endtask
 
   // Clusters of the rate test at 48 x 40 regions, merged in column order
-  task automatic rate_events(int unsigned count);
-    for (int unsigned e = 0; e < count; e++) begin
-      exp_event_t  ev;
+  function automatic exp_event_t rate_event();
+    exp_event_t ev;
+    begin
       int unsigned n;
       int unsigned cols[$];
       int unsigned rows[$];
@@ -785,8 +975,217 @@ module tb_encoder
         ev.records.push_back(r);
       end
       ev.header = random_header(n);
-      send_event(ev);
     end
+    return ev;
+  endfunction
+
+  // One-record clusters of the same records
+  function automatic exp_event_t single_clusters(exp_event_t plain);
+    exp_event_t ev = plain;
+    ev.cluster = 1'b1;
+    ev.marks.delete();
+    foreach (ev.records[i]) ev.marks.push_back(make_mark(1'b1, 1'b1, 1'b0));
+    return ev;
+  endfunction
+
+  // Column or row near the matrix edges more often than elsewhere
+  function automatic int unsigned edge_biased(int unsigned size);
+    case ($urandom % 8)
+      0: return 0;
+      1: return size - 1;
+      default: return $urandom % size;
+    endcase
+  endfunction
+
+  // Clusters as chains of neighbours with escapes, anywhere in a 96 x 80 matrix
+  function automatic exp_event_t chain_event();
+    exp_event_t  ev;
+    int unsigned clusters;
+    ev = empty_event();
+    ev.cluster = 1'b1;
+    clusters = ($urandom % 6 == 0) ? 1 : $urandom % 10;
+    for (int unsigned k = 0; k < clusters; k++) begin
+      int unsigned size = 1 + $urandom % 8;
+      bit split = ($urandom % 4) == 0;
+      int col = int'(edge_biased(96));
+      int row = int'(edge_biased(80));
+      for (int unsigned m = 0; m < size; m++) begin
+        if (m > 0) begin
+          if ($urandom % 4 == 0) begin
+            col = int'(edge_biased(96));
+            row = int'(edge_biased(80));
+          end else begin
+            int next_col, next_row;
+            do begin
+              int unsigned n = $urandom % 8;
+              next_col = col + NEAR_STEPS[n][0];
+              next_row = row + NEAR_STEPS[n][1];
+            end while (next_col < 0 || next_col > 95 || next_row < 0 || next_row > 79);
+            col = next_col;
+            row = next_row;
+          end
+        end
+        ev.records.push_back(make_record(col, row, random_hitmap(), $urandom % 2 == 0));
+        ev.marks.push_back(make_mark(m == 0, m == size - 1, split));
+      end
+    end
+    ev.header = random_header(ev.records.size());
+    return ev;
+  endfunction
+
+  task automatic chain_events(int unsigned count);
+    for (int unsigned e = 0; e < count; e++) send_event(chain_event());
+  endtask
+
+  task automatic cluster_example();
+    exp_event_t  ev;
+    col_record_t r;
+    mode_policy = 0;
+    ev = empty_event();
+    ev.cluster = 1'b1;
+    ev.check_cluster_example = 1'b1;
+    r = '0;
+    r.col = 5;
+    r.row = 2;
+    r.data.hitmap = 16'h0060;
+    r.data.phase[5] = 4;
+    r.data.phase[6] = 4;
+    r.data.tot[5] = 3;
+    r.data.tot[6] = 12;
+    ev.records.push_back(r);
+    ev.marks.push_back(make_mark(1'b1, 1'b0, 1'b1));
+    r = '0;
+    r.col = 6;
+    r.row = 1;
+    r.data.hitmap = 16'h0001;
+    r.data.phase[0] = 7;
+    r.data.tot[0] = 9;
+    r.data.phase[3] = 2;
+    r.data.tot[3] = 5;
+    ev.records.push_back(r);
+    ev.marks.push_back(make_mark(1'b0, 1'b1, 1'b1));
+    ev.header = random_header(2);
+    @(negedge clk);
+    send_event(ev);
+  endtask
+
+  // Pixel clusters of the cluster building section at random pixel positions
+  // of a 48 x 40 region matrix, so that most cross region boundaries: 2 x 2
+  // and 3 x 3 blocks and lines of 2 to 8 pixels along a column or a row. The
+  // records leave in raster order.
+  localparam int unsigned MIX_COLS = 48;
+  localparam int unsigned MIX_ROWS = 40;
+
+  function automatic exp_event_t boundary_event();
+    exp_event_t  ev;
+    col_record_t by_region[int unsigned];
+    int unsigned shapes;
+    ev = empty_event();
+    shapes = 8 + $urandom % 15;
+    for (int unsigned k = 0; k < shapes; k++) begin
+      int unsigned width, height, x0, y0;
+      phase_t phase = phase_t'($urandom % PHASES);
+      case ($urandom % 4)
+        0: begin
+          width  = 2;
+          height = 2;
+        end
+        1: begin
+          width  = 3;
+          height = 3;
+        end
+        2: begin
+          width  = 1;
+          height = 2 + $urandom % 7;
+        end
+        default: begin
+          width  = 2 + $urandom % 7;
+          height = 1;
+        end
+      endcase
+      x0 = $urandom % (4 * MIX_COLS - width + 1);
+      y0 = $urandom % (4 * MIX_ROWS - height + 1);
+      for (int unsigned dx = 0; dx < width; dx++) begin
+        for (int unsigned dy = 0; dy < height; dy++) begin
+          int unsigned x = x0 + dx;
+          int unsigned y = y0 + dy;
+          int unsigned key = (x / 4) * MIX_ROWS + y / 4;
+          int unsigned p = 4 * (y % 4) + x % 4;
+          if (!by_region.exists(key)) by_region[key] = make_record(x / 4, y / 4, '0, 1'b0);
+          by_region[key].data.hitmap[p] = 1'b1;
+          by_region[key].data.phase[p] = phase;
+          by_region[key].data.tot[p] = tot_t'(1 + $urandom % 15);
+        end
+      end
+    end
+    foreach (by_region[key]) ev.records.push_back(by_region[key]);
+    ev.header = random_header(ev.records.size());
+    return ev;
+  endfunction
+
+  function automatic bit records_touch(col_record_t a, col_record_t b);
+    int col_step = int'(b.col) - int'(a.col);
+    int row_step = int'(b.row) - int'(a.row);
+    if (col_step < -1 || col_step > 1 || row_step < -1 || row_step > 1) return 1'b0;
+    for (int p = 0; p < REGION_PIXELS; p++) begin
+      for (int q = 0; q < REGION_PIXELS; q++) begin
+        int dx = 4 * col_step + q % 4 - p % 4;
+        int dy = 4 * row_step + q / 4 - p / 4;
+        if (a.data.hitmap[p] && b.data.hitmap[q] && dx >= -1 && dx <= 1 && dy >= -1 && dy <= 1)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Connected records of a raster-ordered event, each group in raster order
+  // and the groups in the order of their first records
+  function automatic exp_event_t touching_clusters(exp_event_t plain);
+    exp_event_t ev = plain;
+    int group[$];
+    ev.cluster = 1'b1;
+    ev.records.delete();
+    ev.fines.delete();
+    ev.marks.delete();
+    foreach (plain.records[i]) group.push_back(i);
+    foreach (plain.records[i]) begin
+      for (int j = i + 1; j < plain.records.size(); j++) begin
+        if (group[j] != group[i] && records_touch(plain.records[i], plain.records[j])) begin
+          int kept = group[i] < group[j] ? group[i] : group[j];
+          int merged = group[i] < group[j] ? group[j] : group[i];
+          foreach (group[k]) if (group[k] == merged) group[k] = kept;
+        end
+      end
+    end
+    foreach (plain.records[i]) begin
+      int members[$];
+      if (group[i] != i) continue;
+      foreach (group[k]) if (group[k] == i) members.push_back(k);
+      foreach (members[m]) begin
+        ev.records.push_back(plain.records[members[m]]);
+        if (plain.fines.size() > 0) ev.fines.push_back(plain.fines[members[m]]);
+        ev.marks.push_back(make_mark(m == 0, m == members.size() - 1, 1'b0));
+      end
+    end
+    return ev;
+  endfunction
+
+  // Sends the events with the encoded sizes measured, and prints them
+  task automatic measure_sizes(string name, exp_event_t events[$], output real per_record);
+    measure_bits = 0;
+    measure_records = 0;
+    measure_clusters = 0;
+    measure_words = 0;
+    measure_events = 0;
+    measuring = 1'b1;
+    foreach (events[e]) send_event(events[e]);
+    drain();
+    measuring  = 1'b0;
+    per_record = real'(measure_bits) / real'(measure_records);
+    $display(
+        "encoder: %s: %0d events, %0d records in %0d clusters, %.2f bits per record, %.2f words per event",
+        name, measure_events, measure_records, measure_clusters, per_record,
+        real'(measure_words) / real'(measure_events));
   endtask
 
   task automatic reset_now();
@@ -880,7 +1279,6 @@ module tb_encoder
   endtask
 
   initial begin
-    real average;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
@@ -892,9 +1290,12 @@ module tb_encoder
     header_latency();
     worked_example(1'b0);
     worked_example(1'b1);
+    cluster_example();
     drain();
 
-    // Mode held on, then toggled at random between and inside events
+    // Mode held on, then toggled at random between and inside events, and
+    // about half the events in cluster format
+    cluster_policy = 2;
     mode_policy = 1;
     corner_events();
     mode_policy = 0;
@@ -902,6 +1303,7 @@ module tb_encoder
     mode_policy = 2;
     cut_events(60);
     random_events(300);
+    chain_events(150);
     drain();
 
     // Reset with traffic in flight, then an item in the first cycle after it
@@ -924,35 +1326,75 @@ module tb_encoder
     if (resets_checked != 41)
       $error("encoder seed %0d: %0d of 41 resets checked", seed, resets_checked);
 
+    // Encoded sizes of the same records in both formats
+    cluster_policy = 0;
     mode_policy = 0;
-    measuring   = 1'b1;
-    rate_events(400);
-    drain();
-    measuring = 1'b0;
-    average   = real'(measure_bits) / real'(measure_records);
-    $display("encoder: rate-test records %0d, average %.2f bits per record, %.2f with padding",
-             measure_records, average, real'(measure_words * WORD_W) / real'(measure_records));
-    if (average > RATE_BITS_MAX)
-      $error(
-          "encoder seed %0d: average %.2f bits per record over %.1f", seed, average, RATE_BITS_MAX
-      );
+    begin
+      exp_event_t plain[$];
+      exp_event_t clusters[$];
+      real plain_bits;
+      real cluster_bits;
+      for (int unsigned e = 0; e < 400; e++) begin
+        plain.push_back(rate_event());
+        clusters.push_back(single_clusters(plain[e]));
+      end
+      measure_sizes("rate mix, clusters off", plain, plain_bits);
+      if (plain_bits > RATE_BITS_MAX)
+        $error(
+            "encoder seed %0d: average %.2f bits per record over %.1f",
+            seed,
+            plain_bits,
+            RATE_BITS_MAX
+        );
+      measure_sizes("rate mix, clusters on", clusters, cluster_bits);
+      if (cluster_bits > plain_bits + CLUSTER_RATE_EXTRA_MAX)
+        $error(
+            "encoder seed %0d: rate mix %.2f bits per record as clusters, %.2f plain, over %.1f more",
+            seed,
+            cluster_bits,
+            plain_bits,
+            CLUSTER_RATE_EXTRA_MAX
+        );
 
-    // Same clusters with fine codes, reported without a target
-    mode_policy = 1;
-    measure_bits = 0;
-    measure_records = 0;
-    measure_words = 0;
-    measuring = 1'b1;
-    rate_events(200);
-    drain();
-    measuring = 1'b0;
-    $display("encoder: fine-time rate-test records %0d, average %.2f bits per record",
-             measure_records, real'(measure_bits) / real'(measure_records));
+      plain.delete();
+      clusters.delete();
+      for (int unsigned e = 0; e < 300; e++) begin
+        plain.push_back(boundary_event());
+        clusters.push_back(touching_clusters(plain[e]));
+      end
+      measure_sizes("boundary mix, clusters off", plain, plain_bits);
+      measure_sizes("boundary mix, clusters on", clusters, cluster_bits);
+    end
+
+    // Same rate clusters with fine codes, reported without a target
+    begin
+      exp_event_t fine[$];
+      real fine_bits;
+      mode_policy = 1;
+      for (int unsigned e = 0; e < 200; e++) fine.push_back(rate_event());
+      measure_sizes("rate mix with fine codes, clusters off", fine, fine_bits);
+    end
 
     if (example_bits != EXAMPLE_BITS) $error("encoder seed %0d: worked example not checked", seed);
     if (example_fine_bits != example_fine_expected())
       $error("encoder seed %0d: worked fine-time example not checked", seed);
     if (cut_records == 0) $error("encoder seed %0d: no record of a cut event checked", seed);
+    if (cluster_example_bits != CLUSTER_EXAMPLE_BITS)
+      $error("encoder seed %0d: cluster example not checked", seed);
+    if (cluster_events < 300 || clusters_checked < 2000 || multi_member_clusters < 500 ||
+        near_positions < 1000 || far_positions < 300 || splits_checked < 200 ||
+        cut_cluster_events < 10)
+      $error(
+          "encoder seed %0d: cluster coverage short: %0d events, %0d clusters, %0d with several members, %0d neighbour and %0d escape positions, %0d splits, %0d cut events",
+          seed,
+          cluster_events,
+          clusters_checked,
+          multi_member_clusters,
+          near_positions,
+          far_positions,
+          splits_checked,
+          cut_cluster_events
+      );
     if (events_checked < 900)
       $error("encoder seed %0d: only %0d events checked", seed, events_checked);
     if (fine_events < 200 || plain_events < 200)
@@ -976,6 +1418,11 @@ module tb_encoder
     $display("encoder: %0d events, %0d records checked, %0d of them in cut events", events_checked,
              records_checked, cut_records);
     $display("encoder: %0d resets checked", resets_checked);
+    $display(
+        "encoder: %0d cluster-format events, %0d records in %0d clusters, %0d with several members",
+        cluster_events, cluster_records_checked, clusters_checked, multi_member_clusters);
+    $display("encoder: %0d neighbour and %0d escape positions, %0d split bits set, %0d cut events",
+             near_positions, far_positions, splits_checked, cut_cluster_events);
     $display("PASS");
     $finish;
   end
