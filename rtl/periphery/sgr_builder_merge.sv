@@ -1,10 +1,11 @@
-// Merge tree of the event builder. In each group of columns a round-robin
-// arbiter looks at the column FIFO heads and sends a registered pop to one
-// column per cycle, and the record is taken into a two-entry group FIFO in
-// the next cycle. A column whose head is being popped is requested again at
-// once only when the entry behind that head belongs to the current slot, so
-// one column alone gives one record per cycle and no record is taken early.
-// A second round-robin arbiter takes one record per cycle from the group FIFOs.
+// Merge tree of the event builder. In each group of columns an arbiter looks
+// at the column FIFO heads and sends a registered pop to one column per cycle,
+// and the record is taken into a two-entry group FIFO in the next cycle. A
+// column being popped is requested again at once only when the entry behind
+// its head belongs to the current slot. A second arbiter takes one record per
+// cycle from the group FIFOs. Plain events merge round-robin at both levels.
+// Raster events stay on the lowest column (and group) that is still open, and
+// a column closes once it has passed the slot with no record of it left.
 module sgr_builder_merge
   import sgr_pkg::*;
 #(
@@ -16,6 +17,11 @@ module sgr_builder_merge
     input  logic                                                           i_rst_n,
     input  logic                                                           i_flush,
     input  logic                                                           i_enable,
+    input  logic                                                           i_raster,
+    input  logic                                                           i_load,
+    input  logic        [  REGION_COLS-1:0]                                i_occupied,
+    input  logic        [  REGION_COLS-1:0]                                i_passed,
+    input  logic                                                           i_passed_valid,
     input  slot_t                                                          i_slot,
     input  logic        [  REGION_COLS-1:0]                                i_col_valid,
     input  col_record_t [  REGION_COLS-1:0]                                i_col_record,
@@ -42,6 +48,10 @@ module sgr_builder_merge
   logic [REGION_COLS-1:0] head_match;
   logic [REGION_COLS-1:0] next_match;
   logic drain_r;
+  logic [REGION_COLS-1:0] col_open_r;
+  logic [REGION_COLS-1:0] col_done;
+  logic [GROUPS-1:0] group_live;
+  logic [GROUPS-1:0] group_filled;
   logic [GROUPS-1:0] group_valid;
   logic [GROUPS-1:0] group_pop;
   logic [GROUPS-1:0] group_empty;
@@ -65,6 +75,26 @@ module sgr_builder_merge
 
   assign o_col_ready = col_ready_r;
 
+  // Open columns of a raster event. A column is done once it has passed the
+  // slot and neither its head nor, while that head is popped, the entry
+  // behind it holds a record of the slot. Columns without a count never open.
+  for (genvar x = 0; x < REGION_COLS; x++) begin : g_open
+    logic slot_left;
+
+    assign slot_left   = col_ready_r[x] ? next_match[x] : head_match[x];
+    assign col_done[x] = i_passed_valid && i_passed[x] && !slot_left;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      col_open_r <= '0;
+    end else if (i_load) begin
+      col_open_r <= i_occupied;
+    end else begin
+      col_open_r <= col_open_r & ~col_done;
+    end
+  end
+
   // Column groups
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned FIRST = g * GROUP_COLS;
@@ -73,6 +103,10 @@ module sgr_builder_merge
 
     logic [WIDTH-1:0] popping;
     logic [WIDTH-1:0] request;
+    logic [WIDTH-1:0] live;
+    logic [WIDTH-1:0] current;
+    logic [WIDTH-1:0] raster_request;
+    logic [WIDTH-1:0] arbiter_request;
     logic [WIDTH-1:0] grant;
     logic room;
     logic [GROUP_COUNT_W-1:0] load;
@@ -92,6 +126,14 @@ module sgr_builder_merge
     // it asks again only for the entry behind it.
     assign request = (popping & next_match[FIRST+:WIDTH]) | (~popping & head_match[FIRST+:WIDTH]);
 
+    // Raster order: only the lowest open column may ask. A column done in
+    // this cycle is skipped already, so the next one is popped without a gap.
+    // With no column open, stray records (a count upset to zero) go round-robin.
+    assign live = col_open_r[FIRST+:WIDTH] & ~col_done[FIRST+:WIDTH];
+    assign current = live & (~live + 1'b1);
+    assign raster_request = (live != '0) ? (request & current) : request;
+    assign arbiter_request = i_raster ? raster_request : request;
+
     // Room counts the record the group level takes this cycle, so that a
     // two-entry FIFO keeps one record per cycle going
     assign load = fifo_count + GROUP_COUNT_W'(popping != '0) - GROUP_COUNT_W'(group_pop[g]);
@@ -102,7 +144,7 @@ module sgr_builder_merge
     ) u_arbiter (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_request(request),
+        .i_request(arbiter_request),
         .i_accept (i_enable && room && !i_flush),
         .o_grant  (grant)
     );
@@ -145,7 +187,7 @@ module sgr_builder_merge
         .i_valid(push),
         .i_data({take_record, take_fine}),
         .o_ready(fifo_ready),
-        .o_valid(group_valid[g]),
+        .o_valid(group_filled[g]),
         .o_data({group_record[g], group_fine[g]}),
         .i_ready(group_pop[g]),
         .o_next_valid(group_next_valid_unused),
@@ -154,6 +196,9 @@ module sgr_builder_merge
     );
 
     assign group_empty[g] = (fifo_count == '0);
+
+    // A group is live while it has an open column or a record on its way
+    assign group_live[g]  = (col_open_r[FIRST+:WIDTH] != '0) || (popping != '0) || !group_empty[g];
 
     // Once every column has passed the slot, any record of it left is at a
     // column head, on its way in or in the group FIFO
@@ -175,11 +220,19 @@ module sgr_builder_merge
     a_pop_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !take_valid || take_record.slot == i_slot);
+    a_raster_pop_lowest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_raster && taken && live != '0) || grant == current);
 `endif
   end
 
-  // Group level
+  // Group level. In raster order the lowest live group is served, and a
+  // higher group only fills its own FIFO meanwhile.
+  logic [GROUPS-1:0] group_current;
   logic [GROUPS-1:0] group_grant;
+
+  assign group_current = group_live & (~group_live + 1'b1);
+  assign group_valid   = i_raster ? (group_filled & group_current) : group_filled;
 
   sgr_builder_rr #(
       .WIDTH(GROUPS)
@@ -211,12 +264,42 @@ module sgr_builder_merge
 `ifndef SYNTHESIS
   logic enable_d_r;
   hitmap_t unfired_coded;
+  logic merge_take;
+  logic [REGION_COLS-1:0] below_out;
+  logic [REGION_COLS-1:0] occupied_r;
+  logic out_occupied;
+  logic [COL_W-1:0] last_col_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_d_r <= 1'b0;
     end else begin
       enable_d_r <= i_enable;
+    end
+  end
+
+  // Columns below the record leaving, and whether its column was counted
+  assign merge_take = o_valid && i_ready && i_enable;
+
+  always_comb begin
+    out_occupied = 1'b0;
+    for (int unsigned x = 0; x < REGION_COLS; x++) begin
+      below_out[x] = (COL_W'(x) < o_record.col);
+      if (COL_W'(x) == o_record.col) begin
+        out_occupied = occupied_r[x];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupied_r <= '0;
+      last_col_r <= '0;
+    end else if (i_load) begin
+      occupied_r <= i_occupied;
+      last_col_r <= '0;
+    end else if (merge_take && out_occupied) begin
+      last_col_r <= o_record.col;
     end
   end
 
@@ -244,6 +327,17 @@ module sgr_builder_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !drain_r || o_col_ready == '1);
   a_unfired_fine_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || unfired_coded == '0);
+  // Raster order: every lower column is done when a record leaves, and the
+  // counted columns leave in increasing order
+  a_raster_lower_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_raster && merge_take) || (col_open_r & below_out) == '0);
+  a_raster_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_raster && merge_take && out_occupied) || o_record.col >= last_col_r);
+  a_raster_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_raster && o_valid) || (group_grant & ~group_current) == '0);
 `endif
 
 endmodule

@@ -1,12 +1,11 @@
 // Event builder. Events leave the trigger queue in order and each is sent as a
-// header item, the records of its slot and an end item. The record count of a
-// data event is the column count sum that arrived for its trigger item, so the
-// header leaves as soon as that sum is there. The records are merged from the
-// column FIFOs, and the event ends and its slot is returned only when every
-// column has passed the slot and no record of it is left in a column head or
-// in the merge tree. A clear ends a data event at once and without an end
-// item. While the link is in PRBS mode no event is taken, so events keep
-// their queue entries and slots until the mode ends.
+// header item, the records of its slot and an end item. The header carries the
+// column count sum of the event and the record format sampled from
+// i_cluster_enable as the event is taken, and that format also picks the
+// merge order (round-robin, or raster order for clusters). The event ends and
+// its slot is returned once every column has passed the slot and no record of
+// it is left in a column head or in the merge tree. A clear ends a data event
+// at once and without an end item, and in PRBS mode no event is taken.
 module sgr_event_builder
   import sgr_pkg::*;
 #(
@@ -17,6 +16,7 @@ module sgr_event_builder
     input  logic                                            i_rst_n,
     input  logic                                            i_clear,
     input  logic                                            i_hold,
+    input  logic                                            i_cluster_enable,
     input  logic                                            i_event_valid,
     input  event_entry_t                                    i_event,
     output logic                                            o_event_ready,
@@ -77,6 +77,38 @@ module sgr_event_builder
       .o_sum  (sum)
   );
 
+  // Columns with records of each event, queued beside the sums. They enter
+  // ahead of their sum, so this FIFO is never behind the count FIFO.
+  logic [REGION_COLS-1:0] col_occupied;
+  logic occupied_ready;
+  logic occupied_valid;
+  logic [REGION_COLS-1:0] occupied_head;
+  logic occupied_next_valid_unused;
+  logic [REGION_COLS-1:0] occupied_next_unused;
+  logic [$clog2(SLOTS):0] occupied_level;
+
+  for (genvar x = 0; x < REGION_COLS; x++) begin : g_occupied
+    assign col_occupied[x] = (i_col_count[x] != '0);
+  end
+
+  sgr_fifo #(
+      .WIDTH(REGION_COLS),
+      .DEPTH(SLOTS)
+  ) u_occupied_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(i_count_valid),
+      .i_data(col_occupied),
+      .o_ready(occupied_ready),
+      .o_valid(occupied_valid),
+      .o_data(occupied_head),
+      .i_ready(count_pop),
+      .o_next_valid(occupied_next_valid_unused),
+      .o_next_data(occupied_next_unused),
+      .o_count(occupied_level)
+  );
+
   sgr_fifo #(
       .WIDTH(EVENT_COUNT_W),
       .DEPTH(SLOTS)
@@ -97,6 +129,7 @@ module sgr_event_builder
 
   // Event selection
   logic hold_r;
+  logic raster_r;
   logic header_only;
   logic take_event;
   logic item_ready;
@@ -117,6 +150,15 @@ module sgr_event_builder
       (header_only || count_valid);
   assign take_event = i_event_valid && o_event_ready;
   assign count_pop = take_event && !header_only;
+
+  // Record format of the event, taken with it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raster_r <= 1'b0;
+    end else if (take_event) begin
+      raster_r <= i_cluster_enable;
+    end
+  end
 
   always_comb begin
     header = '0;
@@ -185,7 +227,8 @@ module sgr_event_builder
     end
   end
 
-  // Merge tree
+  // Merge tree. The passed flags follow the new slot two cycles after the take.
+  logic passed_fresh;
   logic merge_enable;
   logic merge_pending;
   logic merge_empty;
@@ -197,6 +240,7 @@ module sgr_event_builder
   logic forward;
   logic [REGION_COLS-1:0] col_ready;
 
+  assign passed_fresh = (settle_r < SETTLE_W'(SETTLE_CYCLES));
   assign merge_enable = (state_r == ST_MERGE) && !i_clear;
   assign forward = (merged_r < EVENT_COUNT_W'(MAX_RECORDS));
   assign merge_ready = merge_enable && (!forward || item_ready);
@@ -210,6 +254,11 @@ module sgr_event_builder
       .i_rst_n         (i_rst_n),
       .i_flush         (i_clear),
       .i_enable        (merge_enable),
+      .i_raster        (raster_r),
+      .i_load          (count_pop),
+      .i_occupied      (occupied_head),
+      .i_passed        (col_passed_r),
+      .i_passed_valid  (passed_fresh),
       .i_slot          (current_ptr_r[SLOT_W-1:0]),
       .i_col_valid     (i_col_valid),
       .i_col_record    (i_col_record),
@@ -294,9 +343,10 @@ module sgr_event_builder
     item_fine = '0;
     item_push = 1'b0;
     if (take_event) begin
-      item.kind   = ENC_HEADER;
-      item.header = header;
-      item_push   = 1'b1;
+      item.kind    = ENC_HEADER;
+      item.cluster = i_cluster_enable;
+      item.header  = header;
+      item_push    = 1'b1;
     end else if (push_end) begin
       item.kind = ENC_END;
       item_push = 1'b1;
@@ -471,6 +521,13 @@ module sgr_event_builder
         && o_item_fine == item_held_fine_r));
   a_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sum_valid && !i_clear) || count_ready);
+  a_occupied_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_count_valid && !i_clear) || occupied_ready);
+  a_occupied_with_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_valid || occupied_valid);
+  a_occupied_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occupied_level >= count_level);
   a_count_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_level <= ($clog2(
       SLOTS

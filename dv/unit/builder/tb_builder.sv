@@ -22,6 +22,7 @@ module tb_builder;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
   logic hold = 1'b0;
+  logic cluster_enable = 1'b0;
   logic event_valid = 1'b0;
   event_entry_t event_entry = '0;
   logic event_ready;
@@ -53,6 +54,7 @@ module tb_builder;
       .i_rst_n             (rst_n),
       .i_clear             (clear),
       .i_hold              (hold),
+      .i_cluster_enable    (cluster_enable),
       .i_event_valid       (event_valid),
       .i_event             (event_entry),
       .o_event_ready       (event_ready),
