@@ -15,6 +15,11 @@ module tb_builder;
   localparam int unsigned REVIEW_SLOT = 4;
   localparam int unsigned REVIEW_RECORDS = 20;
   localparam int unsigned REVIEW_OVERHEAD = 3;
+  // From the cycle a column passes its slot to the next column's first record
+  // here: the passed register, the registered pop, the group FIFO and the
+  // item FIFO, and the cycle in which this testbench sees the transfer
+  localparam int unsigned RASTER_SWITCH = 5;
+  localparam int unsigned RASTER_PER_COLUMN = 8;
 
   typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
 
@@ -80,6 +85,8 @@ module tb_builder;
   int unsigned seed = 1;
   int unsigned ready_pct = 100;
   int unsigned push_pct = 70;
+  // Percentage of cycles with the cluster format on, drawn every cycle
+  int unsigned cluster_pct = 0;
   longint unsigned cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -92,6 +99,7 @@ module tb_builder;
   logic [REGION_COLS-1:0] popped = '0;
   logic event_taken = 1'b0;
   event_entry_t event_taken_entry;
+  logic event_taken_cluster = 1'b0;
   logic hold_last = 1'b0;
   logic taken_on_hold = 1'b0;
   logic item_taken = 1'b0;
@@ -106,6 +114,7 @@ module tb_builder;
     popped <= col_ready & col_valid;
     event_taken <= event_valid && event_ready;
     event_taken_entry <= event_entry;
+    event_taken_cluster <= cluster_enable;
     hold_last <= hold;
     taken_on_hold <= event_valid && event_ready && hold_last;
     item_taken <= item_valid && item_ready;
@@ -126,6 +135,9 @@ module tb_builder;
     int unsigned records;
     bit [31:0] first_id;
     longint unsigned count_cycle;
+    bit cluster;
+    // Columns whose count was made zero while they hold records
+    bit [127:0] uncounted;
   } model_event_t;
 
   typedef struct {
@@ -142,8 +154,10 @@ module tb_builder;
   col_record_t fifo[REGION_COLS][$];
   // Fine codes of every record issued, by record number
   fine_t fine_of[bit [31:0]];
+  int unsigned column_of[bit [31:0]];
   int unsigned column_gen[REGION_COLS];
   int unsigned column_wait[REGION_COLS];
+  longint unsigned column_passed_cycle[REGION_COLS][int unsigned];
   bit column_held[REGION_COLS];
   int unsigned feed_left[REGION_COLS];
   longint unsigned feed_from[REGION_COLS];
@@ -161,6 +175,10 @@ module tb_builder;
   bit current_cut = 1'b0;
   bit got[bit [31:0]];
   int unsigned forwarded = 0;
+  // Next record of a cluster-format event in raster order
+  bit [31:0] raster_next = 0;
+  int unsigned raster_events = 0;
+  int unsigned raster_records = 0;
   int unsigned truncated_expected = 0;
   int unsigned truncated_count = 0;
   int unsigned internal_expected = 0;
@@ -177,6 +195,12 @@ module tb_builder;
   longint unsigned event_span = 0;
   int unsigned event_records = 0;
   longint unsigned take_cycle = 0;
+  // Cycle and column of each record of the current and of the last event
+  longint unsigned record_cycles[$];
+  int unsigned record_columns[$];
+  longint unsigned last_cycles[$];
+  int unsigned last_columns[$];
+  int unsigned last_generation = 0;
   event_entry_t take_entry;
 
   // Trigger requests from the stimulus
@@ -223,6 +247,34 @@ module tb_builder;
     requests.push_back(r);
   endfunction
 
+  function automatic void request_every(int unsigned step, int unsigned records);
+    request_t r;
+    r.header_only  = 1'b0;
+    r.count_offset = 0;
+    foreach (r.per_column[x]) r.per_column[x] = (x % step == 0) ? records : 0;
+    requests.push_back(r);
+  endfunction
+
+  // Two columns with records, and the count offset applied as in issue()
+  function automatic void request_upset(int unsigned first, int unsigned first_records,
+                                        int unsigned second, int unsigned second_records,
+                                        int count_offset);
+    request_t r;
+    r.header_only  = 1'b0;
+    r.count_offset = count_offset;
+    foreach (r.per_column[x]) r.per_column[x] = 0;
+    r.per_column[first]  = first_records;
+    r.per_column[second] = second_records;
+    requests.push_back(r);
+  endfunction
+
+  function automatic bit columns_read();
+    for (int x = 0; x < REGION_COLS; x++) begin
+      if (pending[x].size() != 0 || column_gen[x] != trigger_cycle.size()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void model_reset();
     queue.delete();
     sent.delete();
@@ -234,6 +286,7 @@ module tb_builder;
       pending_gen[x].delete();
       fifo[x].delete();
       column_gen[x]  = 0;
+      column_passed_cycle[x].delete();
       column_wait[x] = 0;
       column_held[x] = 1'b0;
       feed_left[x]   = 0;
@@ -262,6 +315,8 @@ module tb_builder;
     ev.sum = 0;
     ev.records = 0;
     ev.count_cycle = 0;
+    ev.cluster = 1'b0;
+    ev.uncounted = '0;
     if (clear_left != 0) begin
       ev.entry.flags.incomplete = 1'b1;
     end else if (!r.header_only && in_use >= SLOT_PTR_W'(SLOTS)) begin
@@ -289,6 +344,7 @@ module tb_builder;
           rec.data.phase = {$urandom, $urandom};
           rec.data.tot = {32'(generation), next_id};
           fine_of[next_id] = '0;
+          column_of[next_id] = x;
           for (int unsigned p = 0; p < REGION_PIXELS; p++) begin
             if (rec.data.hitmap[p]) fine_of[next_id][p] = FINE_W'($urandom);
           end
@@ -304,6 +360,7 @@ module tb_builder;
           if (int'(pulse.counts[x]) + r.count_offset >= 0 &&
               int'(pulse.counts[x]) + r.count_offset < 128) begin
             pulse.counts[x] = COL_COUNT_W'(int'(pulse.counts[x]) + r.count_offset);
+            ev.uncounted[x] = (pulse.counts[x] == '0) && (r.per_column[x] != 0);
             break;
           end
         end
@@ -338,6 +395,12 @@ module tb_builder;
     return 1'b0;
   endfunction
 
+  // Records of counted columns in raster order, skipping the uncounted ones
+  function automatic bit [31:0] raster_skip(bit [31:0] id);
+    while (id < current.first_id + current.records && current.uncounted[column_of[id]]) id++;
+    return id;
+  endfunction
+
   function automatic void check_item(enc_item_t it, fine_t fine);
     case (it.kind)
       ENC_HEADER: begin
@@ -353,13 +416,20 @@ module tb_builder;
         current = sent.pop_front();
         h = expected_header(current);
         if (it.header != h) fail($sformatf("header expected %h seen %h", h, it.header));
+        if (it.cluster != current.cluster)
+          fail($sformatf("header of event %0d has format %0d, taken with %0d",
+                         current.entry.event_num, it.cluster, current.cluster));
         if (fine != '0) fail($sformatf("header item carries fine codes %h", fine));
         // The transfer is seen at the falling edge after it, one count later
         if (measure_latency && current.data) latencies.push_back(cycle - current.count_cycle - 1);
         in_event = 1'b1;
         current_cut = 1'b0;
         got.delete();
+        record_cycles.delete();
+        record_columns.delete();
         forwarded = 0;
+        raster_next = raster_skip(current.first_id);
+        if (current.data && current.cluster) raster_events++;
         if (current.data && current.sum > MAX_RECORDS) truncated_expected++;
         if (!current.data && current.entry.flags.dropped) dropped_events++;
       end
@@ -385,6 +455,21 @@ module tb_builder;
         if (fine != fine_of[id])
           fail($sformatf("record %0d has fine codes %h, expected %h", id, fine, fine_of[id]));
         got[id] = 1'b1;
+        if (current.cluster && !current.uncounted[column_of[id]]) begin
+          if (id != raster_next)
+            fail($sformatf(
+                 "raster event of generation %0d sent record %0d (column %0d row %0d), expected %0d",
+                 current.generation,
+                 id,
+                 it.record.col,
+                 it.record.row,
+                 raster_next
+                 ));
+          raster_next = raster_skip(id + 1);
+          raster_records++;
+        end
+        record_cycles.push_back(cycle);
+        record_columns.push_back(it.record.col);
         if (forwarded == 0) first_record_cycle = cycle;
         last_record_cycle = cycle;
         forwarded++;
@@ -413,6 +498,9 @@ module tb_builder;
         if (current.data && !current_cut && current.sum != current.records) internal_expected++;
         event_span = (forwarded != 0) ? last_record_cycle - first_record_cycle + 1 : 0;
         event_records = forwarded;
+        last_cycles = record_cycles;
+        last_columns = record_columns;
+        last_generation = current.generation;
         in_event = 1'b0;
         events_done++;
       end
@@ -428,7 +516,10 @@ module tb_builder;
       // Handshakes of the last rising edge
       if (taken_on_hold) fail("event taken while held");
       if (event_taken) begin
-        sent.push_back(queue.pop_front());
+        model_event_t taken;
+        taken = queue.pop_front();
+        taken.cluster = event_taken_cluster;
+        sent.push_back(taken);
         take_cycle = cycle;
         take_entry = event_taken_entry;
       end
@@ -513,6 +604,7 @@ module tb_builder;
           end else if (column_wait[x] != 0) begin
             column_wait[x]--;
           end else begin
+            column_passed_cycle[x][column_gen[x]] = cycle;
             column_gen[x]++;
             column_wait[x] = $urandom % 4;
           end
@@ -537,6 +629,8 @@ module tb_builder;
     end
     clear = (clear_left != 0);
     item_ready = ($urandom % 100) < ready_pct;
+    if (cluster_pct == 0 || cluster_pct >= 100) cluster_enable = rst_n && cluster_pct != 0;
+    else cluster_enable = rst_n && ($urandom % 100) < cluster_pct;
   end
 
   // Merge buffer states that the directed tests must reach
@@ -613,6 +707,7 @@ module tb_builder;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("push_pct=%d", push_pct));
+    void'($value$plusargs("cluster_pct=%d", cluster_pct));
     void'($urandom(seed));
     big_records = (REGION_COLS * COLUMN_ROWS < 400) ? REGION_COLS * COLUMN_ROWS : 400;
     idle(5);
@@ -771,10 +866,14 @@ module tb_builder;
       // behind it, and column 0 of the same group gets 20 records of the slot
       // one per cycle from the third cycle after the event is taken. The
       // records must leave one per cycle, apart from the wait for column 0.
+      // This is the round-robin case, so the event is taken in plain format.
       begin
         int unsigned lead;
         int unsigned done_before;
+        int unsigned saved_cluster;
         longint unsigned seen;
+        saved_cluster = cluster_pct;
+        cluster_pct = 0;
         ready_pct = 100;
         lead = (REVIEW_SLOT + SLOTS - int'(alloc_ptr[SLOT_W-1:0])) % SLOTS;
         repeat (lead) request(1'b0, 0, 1'b0, 0);
@@ -807,6 +906,114 @@ module tb_builder;
         $display("builder: %0d records of slot %0d with one of the next slot waiting in %0d cycles",
                  event_records, REVIEW_SLOT, event_span);
         wait_done(20000);
+        ready_pct = saved_ready;
+        cluster_pct = saved_cluster;
+      end
+
+      // Raster order from full column FIFOs, first with every column and
+      // then with every third one. The event waits in the queue until every
+      // column has passed its slot, and its records must then leave one per
+      // cycle, columns without records skipped without a gap.
+      begin
+        int unsigned saved_cluster;
+        int unsigned records;
+        saved_cluster = cluster_pct;
+        cluster_pct = 100;
+        ready_pct = 100;
+        for (int unsigned step = 1; step <= 3; step += 2) begin
+          records = RASTER_PER_COLUMN * ((REGION_COLS + step - 1) / step);
+          hold = 1'b1;
+          request_every(step, RASTER_PER_COLUMN);
+          while (requests.size() != 0 || !columns_read()) @(negedge clk);
+          idle(2);
+          hold = 1'b0;
+          wait_done(20000);
+          if (event_records != records)
+            fail($sformatf("raster event sent %0d records, expected %0d", event_records, records));
+          if (event_span > records + 2)
+            fail($sformatf(
+                 "raster event with records in one column of %0d took %0d cycles for %0d records",
+                 step,
+                 event_span,
+                 records
+                 ));
+          $display("builder: raster order, records in one column of %0d, %0d records in %0d cycles",
+                   step, records, event_span);
+        end
+
+        // Column 0 gets 20 records one per cycle from the third cycle after
+        // the take, and column 1 holds one record of the slot with one of the
+        // next slot behind it. Column 0 must go first at one record per
+        // cycle, and column 1 once column 0 has passed the slot.
+        begin
+          int unsigned done_before;
+          longint unsigned seen;
+          longint unsigned passed_at;
+          column_held[0] = 1'b1;
+          column_held[1] = 1'b1;
+          request_two(0, REVIEW_RECORDS, 1, 1);
+          request_column(1, 1);
+          while (requests.size() != 0) @(negedge clk);
+          feed_left[1] = 2;
+          feed_from[1] = cycle;
+          done_before = events_done;
+          seen = take_cycle;
+          while (take_cycle == seen) @(negedge clk);
+          feed_left[0] = REVIEW_RECORDS;
+          feed_from[0] = take_cycle + 2;
+          while (events_done == done_before) @(negedge clk);
+          if (last_columns.size() != REVIEW_RECORDS + 1)
+            fail($sformatf("raster event sent %0d records", last_columns.size()));
+          for (int i = 0; i < REVIEW_RECORDS; i++) begin
+            if (last_columns[i] != 0) fail($sformatf("raster record %0d from column %0d", i,
+                                                     last_columns[i]));
+          end
+          if (last_cycles[REVIEW_RECORDS-1] - last_cycles[0] + 1 != REVIEW_RECORDS)
+            fail($sformatf(
+                 "%0d records of one column fed one per cycle took %0d cycles",
+                 REVIEW_RECORDS,
+                 last_cycles[REVIEW_RECORDS-1] - last_cycles[0] + 1
+                 ));
+          if (last_columns[REVIEW_RECORDS] != 1) fail("last raster record not from column 1");
+          passed_at = column_passed_cycle[0][last_generation];
+          if (last_cycles[REVIEW_RECORDS] > passed_at + RASTER_SWITCH)
+            fail($sformatf(
+                 "column 1 record %0d cycles after column 0 passed, limit %0d",
+                 last_cycles[REVIEW_RECORDS] - passed_at,
+                 RASTER_SWITCH
+                 ));
+          $display("builder: raster order, %0d records fed one per cycle in %0d cycles, next column %0d cycles after the pass",
+                   REVIEW_RECORDS, last_cycles[REVIEW_RECORDS-1] - last_cycles[0] + 1,
+                   last_cycles[REVIEW_RECORDS] - passed_at);
+          wait_done(20000);
+        end
+
+        // Upset counts: a column counted zero that holds a record, and a
+        // column counted one that holds none. Both events must end, with
+        // every record, and count an internal error each.
+        begin
+          int unsigned internal_before;
+          internal_before = internal_expected;
+          request_upset(1, 1, REGION_COLS - 1, 5, -1);
+          request_upset(1, 3, 2, 2, 1);
+          wait_done(20000);
+          if (internal_expected != internal_before + 2) fail("upset counts not both met");
+          if (internal_count != internal_expected)
+            fail($sformatf("internal errors %0d, expected %0d", internal_count, internal_expected));
+        end
+
+        // Truncation keeps the first records in raster order
+        if (REGION_COLS * COLUMN_ROWS > MAX_RECORDS) begin
+          int unsigned truncated_before;
+          truncated_before = truncated_expected;
+          ready_pct = saved_ready;
+          request(1'b0, (REGION_COLS * COLUMN_ROWS < MAX_RECORDS + 300) ? REGION_COLS * COLUMN_ROWS :
+                  MAX_RECORDS + 300, 1'b0, 0);
+          wait_done(100000);
+          if (truncated_expected != truncated_before + 1 || truncated_count != truncated_expected)
+            fail("raster truncation not counted");
+        end
+        cluster_pct = saved_cluster;
         ready_pct = saved_ready;
       end
       push_pct = saved_push;
@@ -904,6 +1111,9 @@ module tb_builder;
     if (truncated_count != truncated_expected) fail("unexpected truncation count");
     $display("builder: cols %0d, %0d events, %0d records, %0d header-only dropped, %0d cut",
              REGION_COLS, events_done, records_done, dropped_events, cut_events);
+    $display("builder: %0d raster events, %0d records checked in raster order", raster_events,
+             raster_records);
+    if (cluster_pct != 0 && raster_records == 0) fail("no record checked in raster order");
     $display("PASS");
     $finish;
   end
