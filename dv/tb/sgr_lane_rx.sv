@@ -157,6 +157,17 @@ module sgr_lane_rx
   int unsigned prev_col = 0;
   int unsigned prev_row = 0;
 
+  // Cluster format: the first member of the previous cluster, and whether
+  // the last member read had its follow bit set
+  bit format_pending = 1'b0;
+  int unsigned cluster_col = 0;
+  int unsigned cluster_row = 0;
+  bit in_cluster = 1'b0;
+
+  // Position code of a later member: column and row steps by code nnn
+  localparam int NEIGHBOUR_DC[8] = '{0, 1, 1, 1, 0, -1, -1, -1};
+  localparam int NEIGHBOUR_DR[8] = '{1, -1, 0, 1, -1, -1, 0, 1};
+
   initial begin
     for (int lane = 0; lane < N_LANES; lane++) begin
       skew_bits[lane] = 0;
@@ -703,11 +714,19 @@ module sgr_lane_rx
     if (open_event.record_count > MAX_RECORDS) begin
       rx_error($sformatf("header with record count %0d", open_event.record_count));
     end
+    open_event.format_known = 1'b0;
+    open_event.clustered = 1'b0;
+    open_event.clusters.delete();
+    open_event.escapes = 0;
     event_open = 1'b1;
     event_bad = 1'b0;
     stream.delete();
     prev_col = 0;
     prev_row = 0;
+    cluster_col = 0;
+    cluster_row = 0;
+    in_cluster = 1'b0;
+    format_pending = open_event.record_count != 0;
     if (open_event.record_count == 0) begin
       close_event();
     end
@@ -715,7 +734,11 @@ module sgr_lane_rx
 
   function automatic void event_data(input bit [63:0] word);
     tb_record_t record;
+    tb_cluster_t cluster;
     decode_e status;
+    bit follow;
+    bit split;
+    bit escaped;
 
     if (!event_open) begin
       rx_error($sformatf("data word outside an event: %016h", word));
@@ -730,8 +753,23 @@ module sgr_lane_rx
       stream.push_back(word[i]);
     end
 
+    // Format bit, counted with the first record's item
+    if (format_pending) begin
+      open_event.clustered = stream.pop_front();
+      open_event.format_known = 1'b1;
+      format_pending = 1'b0;
+      data_bits_used++;
+    end
+
     while (open_event.records.size() < open_event.record_count) begin
-      status = decode_record(record);
+      follow = 1'b0;
+      split = 1'b0;
+      escaped = 1'b0;
+      if (open_event.clustered) begin
+        status = decode_member(record, follow, split, escaped);
+      end else begin
+        status = decode_record(record);
+      end
       if (status == DECODE_MORE) begin
         return;
       end
@@ -739,6 +777,23 @@ module sgr_lane_rx
         event_bad = 1'b1;
         return;
       end
+
+      // Cluster bookkeeping
+      if (!in_cluster) begin
+        cluster.first = open_event.records.size();
+        cluster.size = 1;
+        cluster.split = split;
+        open_event.clusters.push_back(cluster);
+        cluster_col = record.col;
+        cluster_row = record.row;
+      end else begin
+        open_event.clusters[open_event.clusters.size()-1].size++;
+        if (escaped) begin
+          open_event.escapes++;
+        end
+      end
+      in_cluster = follow;
+
       open_event.records.push_back(record);
       log_record(decode_pos);
       prev_col = record.col;
@@ -746,6 +801,9 @@ module sgr_lane_rx
       repeat (decode_pos) void'(stream.pop_front());
     end
 
+    if (in_cluster) begin
+      rx_error($sformatf("follow bit set on the last of %0d records of an event", open_event.record_count));
+    end
     foreach (stream[i]) begin
       if (stream[i]) begin
         rx_error("non-zero fill after the last record of an event");
@@ -786,56 +844,121 @@ module sgr_lane_rx
     return 1'b1;
   endfunction
 
-  // halves[0] is the first half, halves[1] the second
-  function automatic decode_e decode_record(output tb_record_t record);
-    int unsigned b;
-    int unsigned k;
-    int unsigned col;
-    int unsigned row;
-    int unsigned form;
-    int unsigned value;
-    int unsigned shared;
-    bit [1:0] root;
-    bit [1:0] pairs;
-    bit [1:0] rows;
-    bit [1:0] pixels;
-    bit fits_same_column;
-    bit fits_next_column;
-    int unsigned fired;
-
-    decode_pos = 0;
+  function automatic void clear_record(output tb_record_t record);
     record.col = 0;
     record.row = 0;
     record.hitmap = '0;
     record.phase = '0;
     record.tot = '0;
     record.code = '0;
+  endfunction
 
-    // Address
+  // Plain record: address relative to the previous record, then the body
+  function automatic decode_e decode_record(output tb_record_t record);
+    decode_e status;
+    decode_pos = 0;
+    clear_record(record);
+    status = decode_address(prev_col, prev_row, record);
+    if (status != DECODE_OK) return status;
+    return decode_body(record);
+  endfunction
+
+  // Cluster member. A first member has the address relative to the previous
+  // cluster's first member and the split bit, a later one its position
+  // relative to the member before it. Both end with the follow bit.
+  function automatic decode_e decode_member(output tb_record_t record, output bit follow, output bit split,
+                                            output bit escaped);
+    decode_e status;
+    int unsigned b;
+    int unsigned code;
+    int unsigned col;
+    int unsigned row;
+    int next_col;
+    int next_row;
+    bit neighbour;
+
+    decode_pos = 0;
+    clear_record(record);
+    follow = 1'b0;
+    split = 1'b0;
+    escaped = 1'b0;
+    if (!in_cluster) begin
+      status = decode_address(cluster_col, cluster_row, record);
+      if (status != DECODE_OK) return status;
+      if (!fetch(1, b)) return DECODE_MORE;
+      split = b != 0;
+    end else begin
+      if (!fetch(1, b)) return DECODE_MORE;
+      if (b == 0) begin
+        if (!fetch(3, code)) return DECODE_MORE;
+        next_col = int'(prev_col) + NEIGHBOUR_DC[code];
+        next_row = int'(prev_row) + NEIGHBOUR_DR[code];
+        if (next_col < 0 || next_row < 0 || next_col >= int'(region_cols) || next_row >= int'(region_rows)) begin
+          rx_error($sformatf("member position %0d after %0d/%0d leaves the matrix", code, prev_col, prev_row));
+          return DECODE_ERROR;
+        end
+        record.col = next_col;
+        record.row = next_row;
+      end else begin
+        if (!fetch(7, col)) return DECODE_MORE;
+        if (!fetch(7, row)) return DECODE_MORE;
+        neighbour = (col + 1 >= prev_col && col <= prev_col + 1 && row + 1 >= prev_row && row <= prev_row + 1);
+        if (neighbour) begin
+          rx_error($sformatf("member at %0d/%0d after %0d/%0d coded by escape, a neighbour code fits", col, row,
+                             prev_col, prev_row));
+          return DECODE_ERROR;
+        end
+        if (col >= region_cols || row >= region_rows) begin
+          rx_error($sformatf("member escape column %0d row %0d outside the matrix", col, row));
+          return DECODE_ERROR;
+        end
+        record.col = col;
+        record.row = row;
+        escaped = 1'b1;
+      end
+    end
+    status = decode_body(record);
+    if (status != DECODE_OK) return status;
+    if (!fetch(1, b)) return DECODE_MORE;
+    follow = b != 0;
+    return DECODE_OK;
+  endfunction
+
+  // Address code relative to a base region
+  function automatic decode_e decode_address(input int unsigned base_col, input int unsigned base_row,
+                                             inout tb_record_t record);
+    int unsigned b;
+    int unsigned k;
+    int unsigned col;
+    int unsigned row;
+    int unsigned form;
+    bit fits_same_column;
+    bit fits_next_column;
+
     if (!fetch(1, b)) return DECODE_MORE;
     if (b == 0) begin
       form = 0;
       if (!fetch(3, k)) return DECODE_MORE;
-      col = prev_col;
-      row = prev_row + 1 + k;
+      col = base_col;
+      row = base_row + 1 + k;
     end else begin
       if (!fetch(1, b)) return DECODE_MORE;
       if (b == 0) begin
         form = 1;
         if (!fetch(3, k)) return DECODE_MORE;
         if (!fetch(7, row)) return DECODE_MORE;
-        col = prev_col + 1 + k;
+        col = base_col + 1 + k;
       end else begin
         form = 2;
         if (!fetch(7, col)) return DECODE_MORE;
         if (!fetch(7, row)) return DECODE_MORE;
       end
     end
-    fits_same_column = col == prev_col && row >= prev_row + 1 && row <= prev_row + 8;
-    fits_next_column = col >= prev_col + 1 && col <= prev_col + 8;
+    fits_same_column = col == base_col && row >= base_row + 1 && row <= base_row + 8;
+    fits_next_column = col >= base_col + 1 && col <= base_col + 8;
     if ((form == 1 && fits_same_column) || (form == 2 && (fits_same_column || fits_next_column))) begin
       rx_error($sformatf("record at column %0d row %0d after %0d/%0d uses address form %0d, a shorter one fits",
-                         col, row, prev_col, prev_row, form));
+                         col, row, base_col, base_row, form));
       return DECODE_ERROR;
     end
     if (col >= region_cols || row >= region_rows) begin
@@ -844,6 +967,22 @@ module sgr_lane_rx
     end
     record.col = col;
     record.row = row;
+    return DECODE_OK;
+  endfunction
+
+  // Hitmap, phase, ToT and fine codes; halves[0] is the first half,
+  // halves[1] the second
+  function automatic decode_e decode_body(inout tb_record_t record);
+    int unsigned b;
+    int unsigned value;
+    int unsigned shared;
+    int unsigned col = record.col;
+    int unsigned row = record.row;
+    bit [1:0] root;
+    bit [1:0] pairs;
+    bit [1:0] rows;
+    bit [1:0] pixels;
+    int unsigned fired;
 
     // Hitmap: rows 0-1 and 2-3, then column pairs, then rows, then pixels
     if (!fetch_node(root)) return DECODE_MORE;

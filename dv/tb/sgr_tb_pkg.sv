@@ -60,6 +60,15 @@ package sgr_tb_pkg;
     bit [15:0][TB_FINE_W_MAX-1:0] code;
   } tb_record_t;
 
+  // A cluster of a received event: its members are the event's records
+  // first to first + size - 1, in the order they arrived. In a plain-format
+  // event every record is a cluster of its own, with split clear.
+  typedef struct {
+    int unsigned first;
+    int unsigned size;
+    bit split;
+  } tb_cluster_t;
+
   // One event as the lane receiver decoded it
   typedef struct {
     bit [31:0] count;
@@ -73,7 +82,13 @@ package sgr_tb_pkg;
     bit lost;
     bit incomplete;
     int unsigned record_count;
+    // Format bit at the start of the data words, known once it arrived
+    bit format_known;
+    bit clustered;
     tb_record_t records[$];
+    tb_cluster_t clusters[$];
+    // Later members coded by escape, with the full column and row
+    int unsigned escapes;
     longint unsigned header_cycle;
     int unsigned data_words;
     // Port cycle of the last byte and lane of the header's frame, and of the
