@@ -21,6 +21,13 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
+# The cluster builder as the layout builds it, with its record store on the
+# register file macros, which are read as black boxes from their port
+# declaration. Verilator, slang and make elab check it this way once more.
+# Its Verilator run takes the package waiver of rtl/lint_full.vlt.
+MACRO_BUILD := sgr_cluster_builder FINE_W=6
+MACRO_FILES := -f $(FILELIST) syn/fakeregfile_64x64.sv
+
 .PHONY: all lint lint-full test test-full rate-fine sweep elab coverage formal mutants symbols synth gate pnr bc-model clean
 
 all: lint elab test
@@ -30,22 +37,32 @@ all: lint elab test
 lint:
 	@mkdir -p build/lint
 	@rm -f build/lint/verilator_*.log
-	@status=0; n=0; for config in $(VERILATOR_CONFIGS); do \
+	@status=0; { n=0; for config in $(VERILATOR_CONFIGS); do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
 	  echo "verilator --lint-only -Wall --top-module sgr_top -f $(FILELIST) $$params > build/lint/verilator_$$n.log 2>&1"; \
 	  n=$$((n + 1)); \
-	done | xargs -P $(JOBS) -d '\n' -I{} bash -c '{}' || status=1; \
+	done; \
+	set -- $(MACRO_BUILD); \
+	params=$$(echo $$2 | sed 's/\([A-Z_]*=[0-9]*\)/-G\1/g; s/,/ /g'); \
+	echo "verilator --lint-only -Wall rtl/lint_full.vlt --top-module $$1 $(MACRO_FILES) -DSGR_RAM_MACROS $$params > build/lint/verilator_macros.log 2>&1"; \
+	} | xargs -P $(JOBS) -d '\n' -I{} bash -c '{}' || status=1; \
 	n=0; for config in $(VERILATOR_CONFIGS); do \
 	  echo "verilator $$config"; \
 	  cat build/lint/verilator_$$n.log; \
 	  n=$$((n + 1)); \
 	done; \
+	echo "verilator $(MACRO_BUILD) SGR_RAM_MACROS"; \
+	cat build/lint/verilator_macros.log; \
 	exit $$status
 	@for config in $(CONFIGS); do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  echo "slang $$config"; \
 	  slang --quiet --top sgr_top -f $(FILELIST) $$params; \
 	done
+	@set -- $(MACRO_BUILD); \
+	params=$$(echo $$2 | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
+	echo "slang $(MACRO_BUILD) SGR_RAM_MACROS"; \
+	slang --quiet --top $$1 $(MACRO_FILES) -D SGR_RAM_MACROS $$params
 
 # Verilator -Wall on the rate-point and full-size builds, outside CI. A flat
 # lint of the full size needs over 19 GB, so rtl/lint_full.vlt makes the
@@ -73,24 +90,30 @@ lint-full:
 	  tail -n 1 build/lint/$$size.log; \
 	done
 
-# One Yosys run a line of syn/elab_builds, $(JOBS) at a time, each with its own log
+# One Yosys run a line of syn/elab_builds, $(JOBS) at a time, each with its own log.
+# A build that defines SGR_RAM_MACROS also reads the register file's port
+# declaration and names the macro among its black boxes.
 elab:
 	@mkdir -p build/elab
 	@rm -f build/elab/*.log
-	@status=0; n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
+	@status=0; n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes defines; do \
 	  params=$$(echo $$config | sed 's/\([A-Z_]*=[0-9]*\)/-G \1/g; s/,/ /g'); \
 	  blackbox=""; \
 	  if [ "$$boxes" != "-" ]; then \
-	    blackbox=$$(echo $$boxes | sed 's/\([a-z_]*\)/--blackboxed-module \1/g; s/,/ /g'); \
+	    blackbox=$$(echo $$boxes | sed 's/\([a-z_0-9]*\)/--blackboxed-module \1/g; s/,/ /g'); \
 	  fi; \
-	  echo "yosys -q -l build/elab/$$n.log -p 'read_slang --top $$top -f $(FILELIST) $$params $$blackbox; \
+	  macros=""; \
+	  if [ -n "$$defines" ] && [ "$$defines" != "-" ]; then \
+	    macros="$$(echo $$defines | sed 's/\([A-Z_]*\)/-D \1/g; s/,/ /g') syn/fakeregfile_64x64.sv"; \
+	  fi; \
+	  echo "yosys -q -l build/elab/$$n.log -p 'read_slang --top $$top -f $(FILELIST) $$macros $$params $$blackbox; \
 	    hierarchy -check -top $$top; proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert' < /dev/null > build/elab/$$n.out 2>&1"; \
 	  n=$$((n + 1)); \
 	done | xargs -P $(JOBS) -d '\n' -I{} bash -c '{}' || status=1; \
-	n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes; do \
-	  echo "elab $$top $$config $$boxes"; \
+	n=0; grep -v '^#' syn/elab_builds | while read -r top config boxes defines; do \
+	  echo "elab $$top $$config $$boxes $$defines"; \
 	  cat build/elab/$$n.out; \
 	  n=$$((n + 1)); \
 	done; \

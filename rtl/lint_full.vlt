@@ -11,6 +11,7 @@ lint_off -rule DECLFILENAME -file "*rtl/matrix/sgr_column.sv" -match "*MODULE na
 // file.
 lint_off -rule DECLFILENAME -file "*dv/tests/hier_params.v"
 
-// The column's own run reads every package, and nothing in the column uses
+// A run whose top is a unit (the column's own run of make lint-full and the
+// cluster builder's of make lint) reads every package, and neither unit uses
 // the command decoder's symbol table.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sgr_symbol_pkg.sv" -match "*'SYMBOL_TABLE'*"

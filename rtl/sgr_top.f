@@ -1,6 +1,7 @@
 rtl/pkg/sgr_pkg.sv
 rtl/pkg/sgr_symbol_pkg.sv
 rtl/common/sgr_fifo.sv
+rtl/common/sgr_ram_1r1w.sv
 rtl/common/sgr_reset_sync.sv
 rtl/common/sgr_sync.sv
 rtl/common/sgr_tmr_reg.sv
@@ -17,6 +18,7 @@ rtl/matrix/sgr_region_front.sv
 rtl/periphery/sgr_builder_merge.sv
 rtl/periphery/sgr_builder_rr.sv
 rtl/periphery/sgr_builder_sum.sv
+rtl/periphery/sgr_cluster_builder.sv
 rtl/periphery/sgr_cmd_decoder.sv
 rtl/periphery/sgr_config.sv
 rtl/periphery/sgr_config_counters.sv

@@ -1,7 +1,8 @@
 // Suttungr-ROC top level. The periphery decodes commands, runs the trigger
-// table and builds events, the matrix buffers and matches hits, and the
-// framer sends events over one to four lanes. Every unit runs on i_clk and
-// shares the synchronized reset.
+// table and builds events, the matrix buffers and matches hits, the cluster
+// builder groups each event's touching records, and the framer sends events
+// over one to four lanes. Every unit runs on i_clk and shares the
+// synchronized reset.
 module sgr_top
   import sgr_pkg::*;
 #(
@@ -99,6 +100,13 @@ module sgr_top
   logic item_ready;
   logic cnt_truncated;
   logic cnt_internal_error;
+
+  logic cluster_valid;
+  enc_item_t cluster_item;
+  logic [REGION_PIXELS-1:0][FINE_W-1:0] cluster_fine;
+  cluster_mark_t cluster_mark;
+  logic cluster_ready;
+  logic cnt_cluster_error;
 
   logic word_valid;
   link_word_t word;
@@ -237,6 +245,7 @@ module sgr_top
       .i_cnt_incomplete    (cnt_incomplete),
       .i_cnt_truncated     (cnt_truncated),
       .i_cnt_internal_error(cnt_internal_error),
+      .i_cnt_cluster_error (cnt_cluster_error),
       .i_summary_valid     (summary_valid),
       .i_summary           (summary),
       .o_counters          (counters)
@@ -297,6 +306,7 @@ module sgr_top
       .i_rst_n             (rst_n),
       .i_clear             (clear),
       .i_hold              (ctrl.prbs_enable),
+      .i_cluster_enable    (ctrl.cluster_enable),
       .i_event_valid       (event_valid),
       .i_event             (event_entry),
       .o_event_ready       (event_ready),
@@ -319,17 +329,37 @@ module sgr_top
       .o_cnt_internal_error(cnt_internal_error)
   );
 
+  // Cluster builder
+  sgr_cluster_builder #(
+      .FINE_W(FINE_W)
+  ) u_cluster (
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_clear             (clear),
+      .i_item_valid        (item_valid),
+      .i_item              (item),
+      .i_item_fine         (item_fine),
+      .o_item_ready        (item_ready),
+      .o_item_valid        (cluster_valid),
+      .o_item              (cluster_item),
+      .o_item_fine         (cluster_fine),
+      .o_item_mark         (cluster_mark),
+      .i_item_ready        (cluster_ready),
+      .o_cnt_internal_error(cnt_cluster_error)
+  );
+
   // Hit encoder
   sgr_hit_encoder #(
       .FINE_W(FINE_W)
   ) u_encoder (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
-      .i_item_valid (item_valid),
-      .i_item       (item),
-      .i_item_fine  (item_fine),
+      .i_item_valid (cluster_valid),
+      .i_item       (cluster_item),
+      .i_item_fine  (cluster_fine),
+      .i_item_mark  (cluster_mark),
       .i_fine_enable(ctrl.fine_enable),
-      .o_item_ready (item_ready),
+      .o_item_ready (cluster_ready),
       .o_word_valid (word_valid),
       .o_word       (word),
       .i_word_ready (word_ready)
