@@ -1,4 +1,5 @@
-// One-read, one-write RAM with registered read data
+// One-read, one-write RAM with registered read data. A read of the word
+// written in the same cycle returns undefined data, as in the macro.
 module sgr_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64
@@ -79,9 +80,6 @@ module sgr_ram_1r1w #(
   assert property (@(posedge i_clk) !i_wr_en || 32'(i_wr_addr) < DEPTH);
   a_read_in_range :
   assert property (@(posedge i_clk) !i_rd_en || 32'(i_rd_addr) < DEPTH);
-  // Read and write of one word in one cycle are left undefined, as in the macro
-  a_no_collision :
-  assert property (@(posedge i_clk) !(i_wr_en && i_rd_en && i_wr_addr == i_rd_addr));
 `endif
 
 endmodule

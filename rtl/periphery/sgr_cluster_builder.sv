@@ -1,9 +1,15 @@
-// Cluster builder. Items pass from the event builder to the hit encoder
-// through a two-entry buffer, every record marked as a cluster of its own.
+// Cluster builder. Records of a cluster-format event arrive in raster order
+// and are grouped into clusters of touching records as they pass: the first
+// stage looks up the row tables, the second closes, opens, joins or merges
+// clusters and writes the record into the store. Closed clusters leave whole
+// through the list walk. Header and end items wait in the second stage until
+// the clusters of their event have left, and a plain-format event passes in
+// arrival order, each record a cluster of its own.
 module sgr_cluster_builder
   import sgr_pkg::*;
 #(
-    parameter int unsigned FINE_W = 4
+    parameter int unsigned FINE_W      = 4,
+    parameter int unsigned REGION_ROWS = 80
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -20,43 +26,372 @@ module sgr_cluster_builder
     output logic                                          o_cnt_internal_error
 );
 
-  localparam int unsigned ITEM_DEPTH = 2;
-  localparam int unsigned ITEM_BITS = $bits(enc_item_t) + REGION_PIXELS * FINE_W;
+  localparam int unsigned NUMBERS = CLUSTER_OPEN_CLUSTERS + 2;
+  localparam int unsigned NUMBER_W = $clog2(NUMBERS);
+  localparam int unsigned MERGE_MAX = 4;
+  localparam int unsigned ENTRY_W = $clog2(CLUSTER_STORE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(CLUSTER_OPEN_RECORDS + 1);
+  localparam int unsigned EDGE_W = 4;
+  localparam int unsigned FINE_BITS = REGION_PIXELS * FINE_W;
+  localparam int unsigned DATA_W = COL_W + ROW_W + $bits(region_record_t) + FINE_BITS;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_W = $bits(enc_item_t) + FINE_BITS + $bits(cluster_mark_t);
 
-  logic buffer_ready;
-  logic [$clog2(ITEM_DEPTH):0] buffer_level_unused;
-  logic buffer_next_valid_unused;
-  logic [ITEM_BITS-1:0] buffer_next_unused;
-  logic clear_unused;
+  typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
 
-  assign clear_unused = i_clear;
-  assign o_item_ready = i_rst_n && buffer_ready;
+  // Input. After a clear every item but a header is dropped until the next
+  // header, because the records of a cut event can still be on their way.
+  logic discard_r;
+  logic drop;
+  logic take;
+  logic s1_load;
+  logic transfer;
+  logic s1_valid_r;
+
+  assign drop = (i_clear || discard_r) && (i_item.kind != ENC_HEADER);
+  assign o_item_ready = i_rst_n && (drop || !s1_valid_r || transfer);
+  assign take = i_item_valid && o_item_ready;
+  assign s1_load = take && !drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= 1'b0;
+    end else if (take && i_item.kind == ENC_HEADER) begin
+      discard_r <= 1'b0;
+    end else if (i_clear) begin
+      discard_r <= 1'b1;
+    end
+  end
+
+  // Stage 1: row table lookup
+  enc_item_t s1_item_r;
+  fine_t s1_fine_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (s1_load) begin
+      s1_valid_r <= 1'b1;
+    end else if (transfer || (i_clear && s1_item_r.kind != ENC_HEADER)) begin
+      s1_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_load) begin
+      s1_item_r <= i_item;
+      s1_fine_r <= i_item_fine;
+    end
+  end
+
+  // Stage 2 registers
+  logic s2_valid_r;
+  enc_item_t s2_item_r;
+  fine_t s2_fine_r;
+  logic [NUMBERS-1:0] s2_touch_mask_r;
+  logic s2_touch_split_r;
+  logic s2_touch_pending_r;
+  logic s2_multi_r;
+  logic s2_prepared_r;
+  logic fresh_r;
+  logic mode_r;
+
+  logic s2_record;
+  logic pending_valid;
+  logic [NUMBERS-1:0] touch_mask;
+  logic touch_split;
+  logic touch_pending;
+  logic touch_multi;
+
+  assign s2_record = (s2_item_r.kind == ENC_RECORD);
+  assign pending_valid = s2_valid_r && s2_record && mode_r;
+
+  // Edge pixels, by position along the edge
+  logic [EDGE_W-1:0] s1_top;
+  logic [EDGE_W-1:0] s1_left;
+  logic [EDGE_W-1:0] s2_right;
+  logic [EDGE_W-1:0] s2_bottom;
+  hitmap_t s1_hitmap;
+  hitmap_t s2_hitmap;
+
+  assign s1_hitmap = s1_item_r.record.data.hitmap;
+  assign s2_hitmap = s2_item_r.record.data.hitmap;
+
+  always_comb begin
+    for (int k = 0; k < EDGE_W; k++) begin
+      s1_top[k] = s1_hitmap[k];
+      s1_left[k] = s1_hitmap[EDGE_W*k];
+      s2_right[k] = s2_hitmap[EDGE_W*k+EDGE_W-1];
+      s2_bottom[k] = s2_hitmap[EDGE_W*(EDGE_W-1)+k];
+    end
+  end
+
+  // Update stage control
+  logic table_empty;
+  logic table_close_valid;
+  logic store_idle;
+  logic store_full;
+  logic store_close_ready;
+  logic store_read_valid;
+  logic [$clog2(OUT_DEPTH):0] out_level;
+  logic out_room;
+  logic drained;
+  logic control_push;
+  logic header_push;
+  logic close_all;
+  logic prepare;
+  logic apply_cluster;
+  logic apply_plain;
+  logic record_write;
+  logic s2_done;
+  logic reset_tables;
+
+  assign out_room = (32'(out_level) + 32'(store_read_valid)) < OUT_DEPTH;
+  assign drained = table_empty && store_idle;
+  assign close_all = !i_clear && s2_valid_r && !s2_record;
+  assign control_push = close_all && drained && out_room;
+  assign header_push = control_push && (s2_item_r.kind == ENC_HEADER);
+  assign prepare = !i_clear && pending_valid && s2_multi_r && !s2_prepared_r;
+  assign apply_cluster = !i_clear && pending_valid && (!s2_multi_r || s2_prepared_r) && !store_full;
+  assign apply_plain = !i_clear && s2_valid_r && s2_record && !mode_r && !store_full &&
+      !table_close_valid && store_close_ready;
+  assign record_write = apply_cluster || apply_plain;
+  assign s2_done = control_push || record_write;
+  assign transfer = !i_clear && s1_valid_r && (!s2_valid_r || s2_done);
+  assign reset_tables = i_clear || header_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else if (transfer) begin
+      s2_valid_r <= 1'b1;
+    end else if (s2_done || (i_clear && s2_item_r.kind != ENC_HEADER)) begin
+      s2_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (transfer) begin
+      s2_item_r <= s1_item_r;
+      s2_fine_r <= s1_fine_r;
+      s2_touch_mask_r <= touch_mask;
+      s2_touch_split_r <= touch_split;
+      s2_touch_pending_r <= touch_pending;
+      s2_multi_r <= touch_multi;
+    end
+  end
+
+  // The next record read the tables before this one's update, which the
+  // cluster table corrects for while the flag is set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      s2_prepared_r <= 1'b0;
+      fresh_r <= 1'b0;
+    end else if (transfer) begin
+      s2_prepared_r <= 1'b0;
+      fresh_r <= pending_valid;
+    end else if (prepare) begin
+      s2_prepared_r <= 1'b1;
+    end
+  end
+
+  // Event format and slot
+  slot_t slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= 1'b0;
+      slot_r <= '0;
+    end else begin
+      if (header_push) begin
+        mode_r <= s2_item_r.cluster;
+      end
+      if (record_write) begin
+        slot_r <= s2_item_r.record.slot;
+      end
+    end
+  end
+
+  // Row tables
+  logic [NUMBER_W-1:0] number;
+  logic [ NUMBERS-1:0] absorbed;
+  logic [ NUMBERS-1:0] split_closed;
+
+  sgr_cluster_rows #(
+      .REGION_ROWS(REGION_ROWS),
+      .NUMBERS    (NUMBERS),
+      .NUMBER_W   (NUMBER_W)
+  ) u_rows (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reset         (reset_tables),
+      .i_look_col      (s1_item_r.record.col),
+      .i_look_row      (s1_item_r.record.row),
+      .i_look_top      (s1_top),
+      .i_look_left     (s1_left),
+      .i_pending_valid (pending_valid),
+      .i_pending_col   (s2_item_r.record.col),
+      .i_pending_row   (s2_item_r.record.row),
+      .i_pending_right (s2_right),
+      .i_pending_bottom(s2_bottom),
+      .o_touch_mask    (touch_mask),
+      .o_touch_split   (touch_split),
+      .o_touch_pending (touch_pending),
+      .o_touch_multi   (touch_multi),
+      .i_write         (apply_cluster),
+      .i_write_col     (s2_item_r.record.col),
+      .i_write_row     (s2_item_r.record.row),
+      .i_write_right   (s2_right),
+      .i_write_bottom  (s2_bottom),
+      .i_write_number  (number),
+      .i_absorbed      (absorbed),
+      .i_split_closed  (split_closed)
+  );
+
+  // Cluster table
+  logic [ENTRY_W-1:0] entry;
+  logic [MERGE_MAX-1:0] link_valid;
+  logic [MERGE_MAX-1:0][ENTRY_W-1:0] link_entry;
+  logic [MERGE_MAX-1:0][ENTRY_W-1:0] link_next;
+  logic [ENTRY_W-1:0] table_close_head;
+  logic [ENTRY_W-1:0] table_close_tail;
+  logic [COUNT_W-1:0] table_close_count;
+  logic table_close_split;
+
+  sgr_cluster_table #(
+      .NUMBERS  (NUMBERS),
+      .NUMBER_W (NUMBER_W),
+      .MERGE_MAX(MERGE_MAX)
+  ) u_table (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reset        (reset_tables),
+      .i_close_all    (close_all),
+      .i_prepare      (prepare),
+      .i_apply        (apply_cluster),
+      .i_prepared     (s2_prepared_r),
+      .i_fresh        (fresh_r),
+      .i_col          (s2_item_r.record.col),
+      .i_touch_mask   (s2_touch_mask_r),
+      .i_touch_split  (s2_touch_split_r),
+      .i_touch_pending(s2_touch_pending_r),
+      .i_entry        (entry),
+      .o_number       (number),
+      .o_absorbed     (absorbed),
+      .o_split_closed (split_closed),
+      .o_link_valid   (link_valid),
+      .o_link_entry   (link_entry),
+      .o_link_next    (link_next),
+      .o_close_valid  (table_close_valid),
+      .o_close_head   (table_close_head),
+      .o_close_tail   (table_close_tail),
+      .o_close_count  (table_close_count),
+      .o_close_split  (table_close_split),
+      .i_close_ready  (store_close_ready && !apply_plain),
+      .o_empty        (table_empty)
+  );
+
+  // Record store. A plain-format record is queued at once as a cluster of one.
+  logic close_valid;
+  logic [ENTRY_W-1:0] close_head;
+  logic [ENTRY_W-1:0] close_tail;
+  logic [COUNT_W-1:0] close_count;
+  logic close_split;
+  logic [DATA_W-1:0] write_data;
+  logic [DATA_W-1:0] read_data;
+  cluster_mark_t read_mark;
+
+  always_comb begin
+    if (apply_plain) begin
+      close_valid = 1'b1;
+      close_head  = entry;
+      close_tail  = entry;
+      close_count = COUNT_W'(1);
+      close_split = 1'b0;
+    end else begin
+      close_valid = table_close_valid;
+      close_head  = table_close_head;
+      close_tail  = table_close_tail;
+      close_count = table_close_count;
+      close_split = table_close_split;
+    end
+  end
+
+  assign write_data = {
+    s2_item_r.record.col, s2_item_r.record.row, s2_item_r.record.data, s2_fine_r
+  };
+
+  sgr_cluster_store #(
+      .DATA_W   (DATA_W),
+      .MERGE_MAX(MERGE_MAX)
+  ) u_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reset      (header_push),
+      .i_flush      (i_clear),
+      .o_full       (store_full),
+      .o_entry      (entry),
+      .i_write      (record_write),
+      .i_write_data (write_data),
+      .i_link_valid (link_valid),
+      .i_link_entry (link_entry),
+      .i_link_next  (link_next),
+      .i_close_valid(close_valid),
+      .i_close_head (close_head),
+      .i_close_tail (close_tail),
+      .i_close_count(close_count),
+      .i_close_split(close_split),
+      .o_close_ready(store_close_ready),
+      .i_read_room  (out_room),
+      .o_idle       (store_idle),
+      .o_read_valid (store_read_valid),
+      .o_read_data  (read_data),
+      .o_read_mark  (read_mark),
+      .o_walk_error (o_cnt_internal_error)
+  );
+
+  // Output
+  logic out_push;
+  enc_item_t out_item;
+  fine_t out_fine;
+  cluster_mark_t out_mark;
+  logic out_ready_unused;
+  logic out_next_valid_unused;
+  logic [OUT_W-1:0] out_next_unused;
+
+  assign out_push = store_read_valid || control_push;
+
+  always_comb begin
+    if (store_read_valid) begin
+      out_item = '0;
+      out_item.kind = ENC_RECORD;
+      out_item.record.slot = slot_r;
+      {out_item.record.col, out_item.record.row, out_item.record.data, out_fine} = read_data;
+      out_mark = read_mark;
+    end else begin
+      out_item = s2_item_r;
+      out_fine = s2_fine_r;
+      out_mark = '0;
+    end
+  end
 
   sgr_fifo #(
-      .WIDTH(ITEM_BITS),
-      .DEPTH(ITEM_DEPTH)
-  ) u_buffer (
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(i_item_valid && o_item_ready),
-      .i_data({i_item, i_item_fine}),
-      .o_ready(buffer_ready),
+      .i_valid(out_push),
+      .i_data({out_item, out_fine, out_mark}),
+      .o_ready(out_ready_unused),
       .o_valid(o_item_valid),
-      .o_data({o_item, o_item_fine}),
+      .o_data({o_item, o_item_fine, o_item_mark}),
       .i_ready(i_item_ready),
-      .o_next_valid(buffer_next_valid_unused),
-      .o_next_data(buffer_next_unused),
-      .o_count(buffer_level_unused)
+      .o_next_valid(out_next_valid_unused),
+      .o_next_data(out_next_unused),
+      .o_count(out_level)
   );
-
-  always_comb begin
-    o_item_mark = '0;
-    o_item_mark.first = 1'b1;
-    o_item_mark.last = 1'b1;
-  end
-
-  assign o_cnt_internal_error = 1'b0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -65,6 +400,18 @@ module sgr_cluster_builder
     o_item_valid && !i_item_ready |=> o_item_valid && $stable(
       {o_item, o_item_fine, o_item_mark}
   ));
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || 32'(out_level) < OUT_DEPTH);
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_read_valid && control_push));
+  a_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(control_push) + 32'(record_write) + 32'(prepare) <= 1);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+  a_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !s2_valid_r || s2_item_r.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
 `endif
 
 endmodule
