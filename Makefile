@@ -25,7 +25,7 @@ VERILATOR_CONFIGS := $(SMALL)
 # register file macros, which are read as black boxes from their port
 # declaration. Verilator, slang and make elab check it this way once more.
 # Its Verilator run takes the package waiver of rtl/lint_full.vlt.
-MACRO_BUILD := sgr_cluster_builder FINE_W=6
+MACRO_BUILD := sgr_cluster_builder FINE_W=6,REGION_ROWS=80
 MACRO_FILES := -f $(FILELIST) syn/fakeregfile_64x64.sv
 
 .PHONY: all lint lint-full test test-full rate-fine sweep elab coverage formal mutants symbols synth gate pnr bc-model clean

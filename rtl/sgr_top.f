@@ -19,6 +19,9 @@ rtl/periphery/sgr_builder_merge.sv
 rtl/periphery/sgr_builder_rr.sv
 rtl/periphery/sgr_builder_sum.sv
 rtl/periphery/sgr_cluster_builder.sv
+rtl/periphery/sgr_cluster_rows.sv
+rtl/periphery/sgr_cluster_store.sv
+rtl/periphery/sgr_cluster_table.sv
 rtl/periphery/sgr_cmd_decoder.sv
 rtl/periphery/sgr_config.sv
 rtl/periphery/sgr_config_counters.sv

@@ -331,7 +331,8 @@ module sgr_top
 
   // Cluster builder
   sgr_cluster_builder #(
-      .FINE_W(FINE_W)
+      .FINE_W     (FINE_W),
+      .REGION_ROWS(REGION_ROWS)
   ) u_cluster (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
