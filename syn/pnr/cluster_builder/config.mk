@@ -1,7 +1,10 @@
-# Cluster builder, its record store on four register file macros
+# Cluster builder at the 40 rows of the rate point, its record store on four
+# register file macros. At the full 80 rows it synthesizes to about 52,000
+# cells in make synth (the row tables grow with the rows), more than we lay
+# out whole, and at 40 rows to about 39,600.
 export DESIGN_NAME = sgr_cluster_builder
 export DESIGN_NICKNAME = cluster_builder
-export VERILOG_TOP_PARAMS = FINE_W 4 REGION_ROWS 80
+export VERILOG_TOP_PARAMS = FINE_W 4 REGION_ROWS 40
 
 include $(dir $(DESIGN_CONFIG))../common.mk
 
