@@ -79,6 +79,7 @@ module tb_encoder
   // Cluster format counts, each with a floor at the end of the run
   int unsigned cluster_events = 0;
   int unsigned cluster_records_checked = 0;
+  int unsigned fine_cluster_records = 0;
   int unsigned clusters_checked = 0;
   int unsigned multi_member_clusters = 0;
   int unsigned near_positions = 0;
@@ -652,6 +653,7 @@ module tb_encoder
       if (ev.fine) fine_records_checked++;
       if (ev.cluster) begin
         cluster_records_checked++;
+        if (ev.fine) fine_cluster_records++;
         if (ev.marks[i].first) clusters_checked++;
         if (!ev.marks[i].first && ev.marks[i].last) multi_member_clusters++;
       end
@@ -1383,9 +1385,9 @@ module tb_encoder
       $error("encoder seed %0d: cluster example not checked", seed);
     if (cluster_events < 300 || clusters_checked < 2000 || multi_member_clusters < 500 ||
         near_positions < 1000 || far_positions < 300 || splits_checked < 200 ||
-        cut_cluster_events < 10)
+        cut_cluster_events < 10 || fine_cluster_records < 1000)
       $error(
-          "encoder seed %0d: cluster coverage short: %0d events, %0d clusters, %0d with several members, %0d neighbour and %0d escape positions, %0d splits, %0d cut events",
+          "encoder seed %0d: cluster coverage short: %0d events, %0d clusters, %0d with several members, %0d neighbour and %0d escape positions, %0d splits, %0d cut events, %0d fine-time records",
           seed,
           cluster_events,
           clusters_checked,
@@ -1393,7 +1395,8 @@ module tb_encoder
           near_positions,
           far_positions,
           splits_checked,
-          cut_cluster_events
+          cut_cluster_events,
+          fine_cluster_records
       );
     if (events_checked < 900)
       $error("encoder seed %0d: only %0d events checked", seed, events_checked);
@@ -1419,8 +1422,9 @@ module tb_encoder
              records_checked, cut_records);
     $display("encoder: %0d resets checked", resets_checked);
     $display(
-        "encoder: %0d cluster-format events, %0d records in %0d clusters, %0d with several members",
-        cluster_events, cluster_records_checked, clusters_checked, multi_member_clusters);
+        "encoder: %0d cluster-format events, %0d records (%0d with fine codes) in %0d clusters, %0d with several members",
+        cluster_events, cluster_records_checked, fine_cluster_records, clusters_checked,
+        multi_member_clusters);
     $display("encoder: %0d neighbour and %0d escape positions, %0d split bits set, %0d cut events",
              near_positions, far_positions, splits_checked, cut_cluster_events);
     $display("PASS");
