@@ -75,6 +75,7 @@ module tb_encoder
   longint unsigned measure_words = 0;
   longint unsigned measure_events = 0;
   longint unsigned measure_clusters = 0;
+  longint unsigned measure_stalls = 0;
 
   // Cluster format counts, each with a floor at the end of the run
   int unsigned cluster_events = 0;
@@ -187,6 +188,11 @@ module tb_encoder
   logic taken = 1'b0;
 
   always @(posedge clk) taken <= item_valid && item_ready;
+
+  // Cycles in which a record waits at the input
+  always @(posedge clk)
+    if (measuring && rst_n && item_valid && !item_ready && item.kind == ENC_RECORD)
+      measure_stalls++;
 
   int unsigned ends_taken = 0;
 
@@ -1179,15 +1185,16 @@ module tb_encoder
     measure_clusters = 0;
     measure_words = 0;
     measure_events = 0;
+    measure_stalls = 0;
     measuring = 1'b1;
     foreach (events[e]) send_event(events[e]);
     drain();
     measuring  = 1'b0;
     per_record = real'(measure_bits) / real'(measure_records);
     $display(
-        "encoder: %s: %0d events, %0d records in %0d clusters, %.2f bits per record, %.2f words per event",
+        "encoder: %s: %0d events, %0d records in %0d clusters, %.2f bits per record, %.2f words per event, %0d record stall cycles",
         name, measure_events, measure_records, measure_clusters, per_record,
-        real'(measure_words) / real'(measure_events));
+        real'(measure_words) / real'(measure_events), measure_stalls);
   endtask
 
   task automatic reset_now();
@@ -1349,6 +1356,15 @@ module tb_encoder
             RATE_BITS_MAX
         );
       measure_sizes("rate mix, clusters on", clusters, cluster_bits);
+
+      // Every rate record fits one word, so with a free output the encoder
+      // must take one record per cycle in both formats
+      if (ready_pct == 100 && measure_stalls != 0)
+        $error(
+            "encoder seed %0d: %0d stall cycles on rate records with the output free",
+            seed,
+            measure_stalls
+        );
       if (cluster_bits > plain_bits + CLUSTER_RATE_EXTRA_MAX)
         $error(
             "encoder seed %0d: rate mix %.2f bits per record as clusters, %.2f plain, over %.1f more",
