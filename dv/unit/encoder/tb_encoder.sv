@@ -1197,6 +1197,26 @@ module tb_encoder
         real'(measure_words) / real'(measure_events), measure_stalls);
   endtask
 
+  // The pipeline is empty after reset, so a header offered in the first cycle
+  // after it is taken at once
+  bit first_cycle = 1'b0;
+  int unsigned first_cycle_headers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && first_cycle) begin
+      if (item_valid && item.kind == ENC_HEADER) begin
+        if (!item_ready)
+          $error(
+              "encoder seed %0d cycle %0d: header in the first cycle after reset not taken",
+              seed,
+              cycle
+          );
+        first_cycle_headers++;
+      end
+      first_cycle = 1'b0;
+    end
+  end
+
   task automatic reset_now();
     rst_n = 1'b0;
     item_valid = 1'b0;
@@ -1204,6 +1224,7 @@ module tb_encoder
     expected.delete();
     in_event = 1'b0;
     after_reset = 1'b1;
+    first_cycle = 1'b1;
     rst_n = 1'b1;
   endtask
 
@@ -1334,6 +1355,12 @@ module tb_encoder
     end
     if (resets_checked != 41)
       $error("encoder seed %0d: %0d of 41 resets checked", seed, resets_checked);
+    if (first_cycle_headers < 20)
+      $error(
+          "encoder seed %0d: %0d headers in the first cycle after reset, 20 expected",
+          seed,
+          first_cycle_headers
+      );
 
     // Encoded sizes of the same records in both formats
     cluster_policy = 0;
@@ -1436,7 +1463,8 @@ module tb_encoder
              header_switches);
     $display("encoder: %0d events, %0d records checked, %0d of them in cut events", events_checked,
              records_checked, cut_records);
-    $display("encoder: %0d resets checked", resets_checked);
+    $display("encoder: %0d resets checked, %0d with a header in the first cycle after it",
+             resets_checked, first_cycle_headers);
     $display(
         "encoder: %0d cluster-format events, %0d records (%0d with fine codes) in %0d clusters, %0d with several members",
         cluster_events, cluster_records_checked, fine_cluster_records, clusters_checked,
