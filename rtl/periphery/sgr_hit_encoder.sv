@@ -116,7 +116,7 @@ module sgr_hit_encoder
     end
   end
 
-  // Address relative to the previous cluster's first member
+  // Address relative to the last record that opened a cluster
   logic [COL_W-1:0] prev_col_r;
   logic [ROW_W-1:0] prev_row_r;
   logic [COL_W-1:0] col_step;
@@ -423,6 +423,8 @@ module sgr_hit_encoder
       fine = '0;
       fine_length = '0;
     end
+    // The follow bit rides at the end of the fine field, so stage 3 places it
+    // with the same shift and no extra length term
     if (s2_cluster_r) begin
       fine = fine | ({s2_follows_r, FINE_CODE_W'(0)} >> fine_length);
       fine_length = fine_length + 1'b1;
