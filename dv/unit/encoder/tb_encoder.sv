@@ -75,10 +75,12 @@ module tb_encoder
   longint unsigned measure_words = 0;
   longint unsigned measure_events = 0;
   longint unsigned measure_clusters = 0;
+  longint unsigned measure_stalls = 0;
 
   // Cluster format counts, each with a floor at the end of the run
   int unsigned cluster_events = 0;
   int unsigned cluster_records_checked = 0;
+  int unsigned fine_cluster_records = 0;
   int unsigned clusters_checked = 0;
   int unsigned multi_member_clusters = 0;
   int unsigned near_positions = 0;
@@ -186,6 +188,11 @@ module tb_encoder
   logic taken = 1'b0;
 
   always @(posedge clk) taken <= item_valid && item_ready;
+
+  // Cycles in which a record waits at the input
+  always @(posedge clk)
+    if (measuring && rst_n && item_valid && !item_ready && item.kind == ENC_RECORD)
+      measure_stalls++;
 
   int unsigned ends_taken = 0;
 
@@ -652,6 +659,7 @@ module tb_encoder
       if (ev.fine) fine_records_checked++;
       if (ev.cluster) begin
         cluster_records_checked++;
+        if (ev.fine) fine_cluster_records++;
         if (ev.marks[i].first) clusters_checked++;
         if (!ev.marks[i].first && ev.marks[i].last) multi_member_clusters++;
       end
@@ -1177,16 +1185,37 @@ module tb_encoder
     measure_clusters = 0;
     measure_words = 0;
     measure_events = 0;
+    measure_stalls = 0;
     measuring = 1'b1;
     foreach (events[e]) send_event(events[e]);
     drain();
     measuring  = 1'b0;
     per_record = real'(measure_bits) / real'(measure_records);
     $display(
-        "encoder: %s: %0d events, %0d records in %0d clusters, %.2f bits per record, %.2f words per event",
+        "encoder: %s: %0d events, %0d records in %0d clusters, %.2f bits per record, %.2f words per event, %0d record stall cycles",
         name, measure_events, measure_records, measure_clusters, per_record,
-        real'(measure_words) / real'(measure_events));
+        real'(measure_words) / real'(measure_events), measure_stalls);
   endtask
+
+  // The pipeline is empty after reset, so a header offered in the first cycle
+  // after it is taken at once
+  bit first_cycle = 1'b0;
+  int unsigned first_cycle_headers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && first_cycle) begin
+      if (item_valid && item.kind == ENC_HEADER) begin
+        if (!item_ready)
+          $error(
+              "encoder seed %0d cycle %0d: header in the first cycle after reset not taken",
+              seed,
+              cycle
+          );
+        first_cycle_headers++;
+      end
+      first_cycle = 1'b0;
+    end
+  end
 
   task automatic reset_now();
     rst_n = 1'b0;
@@ -1195,6 +1224,7 @@ module tb_encoder
     expected.delete();
     in_event = 1'b0;
     after_reset = 1'b1;
+    first_cycle = 1'b1;
     rst_n = 1'b1;
   endtask
 
@@ -1325,6 +1355,12 @@ module tb_encoder
     end
     if (resets_checked != 41)
       $error("encoder seed %0d: %0d of 41 resets checked", seed, resets_checked);
+    if (first_cycle_headers < 20)
+      $error(
+          "encoder seed %0d: %0d headers in the first cycle after reset, 20 expected",
+          seed,
+          first_cycle_headers
+      );
 
     // Encoded sizes of the same records in both formats
     cluster_policy = 0;
@@ -1347,6 +1383,15 @@ module tb_encoder
             RATE_BITS_MAX
         );
       measure_sizes("rate mix, clusters on", clusters, cluster_bits);
+
+      // Every rate record fits one word, so with a free output the encoder
+      // must take one record per cycle in both formats
+      if (ready_pct == 100 && measure_stalls != 0)
+        $error(
+            "encoder seed %0d: %0d stall cycles on rate records with the output free",
+            seed,
+            measure_stalls
+        );
       if (cluster_bits > plain_bits + CLUSTER_RATE_EXTRA_MAX)
         $error(
             "encoder seed %0d: rate mix %.2f bits per record as clusters, %.2f plain, over %.1f more",
@@ -1383,9 +1428,9 @@ module tb_encoder
       $error("encoder seed %0d: cluster example not checked", seed);
     if (cluster_events < 300 || clusters_checked < 2000 || multi_member_clusters < 500 ||
         near_positions < 1000 || far_positions < 300 || splits_checked < 200 ||
-        cut_cluster_events < 10)
+        cut_cluster_events < 10 || fine_cluster_records < 1000)
       $error(
-          "encoder seed %0d: cluster coverage short: %0d events, %0d clusters, %0d with several members, %0d neighbour and %0d escape positions, %0d splits, %0d cut events",
+          "encoder seed %0d: cluster coverage short: %0d events, %0d clusters, %0d with several members, %0d neighbour and %0d escape positions, %0d splits, %0d cut events, %0d fine-time records",
           seed,
           cluster_events,
           clusters_checked,
@@ -1393,7 +1438,8 @@ module tb_encoder
           near_positions,
           far_positions,
           splits_checked,
-          cut_cluster_events
+          cut_cluster_events,
+          fine_cluster_records
       );
     if (events_checked < 900)
       $error("encoder seed %0d: only %0d events checked", seed, events_checked);
@@ -1417,10 +1463,12 @@ module tb_encoder
              header_switches);
     $display("encoder: %0d events, %0d records checked, %0d of them in cut events", events_checked,
              records_checked, cut_records);
-    $display("encoder: %0d resets checked", resets_checked);
+    $display("encoder: %0d resets checked, %0d with a header in the first cycle after it",
+             resets_checked, first_cycle_headers);
     $display(
-        "encoder: %0d cluster-format events, %0d records in %0d clusters, %0d with several members",
-        cluster_events, cluster_records_checked, clusters_checked, multi_member_clusters);
+        "encoder: %0d cluster-format events, %0d records (%0d with fine codes) in %0d clusters, %0d with several members",
+        cluster_events, cluster_records_checked, fine_cluster_records, clusters_checked,
+        multi_member_clusters);
     $display("encoder: %0d neighbour and %0d escape positions, %0d split bits set, %0d cut events",
              near_positions, far_positions, splits_checked, cut_cluster_events);
     $display("PASS");
