@@ -3,7 +3,9 @@
 // counts promise. The row, payload and fine codes of each column head are
 // free, with zero codes on the pixels that did not fire as the column sends
 // them, and one record, picked freely as it leaves its column, is watched to
-// the encoder port.
+// the encoder port. The record format is free in every cycle, and in a
+// cluster-format event a record may leave only once every lower column has
+// sent all of its records of the slot.
 module sgr_formal_builder
   import sgr_pkg::*;
 #(
@@ -13,6 +15,7 @@ module sgr_formal_builder
     input logic                                                          i_clk,
     input logic                                                          i_rst_n,
     input logic                                                          i_clear,
+    input logic                                                          i_cluster_enable,
     input logic                                                          i_trigger,
     input logic         [REGION_COLS-1:0][              1:0]             i_trigger_counts,
     input logic                                                          i_count,
@@ -231,6 +234,8 @@ module sgr_formal_builder
   logic data_presented;
   logic [SUM_W-1:0] remaining;
   logic [REGION_COLS-1:0][1:0] fifo_current;
+  logic [REGION_COLS-1:0][1:0] col_due;
+  logic [REGION_COLS-1:0] col_read;
   logic [REGION_COLS-1:0] passed;
   logic [REGION_COLS-1:0] popping;
 
@@ -247,10 +252,9 @@ module sgr_formal_builder
       fifo_current[x] = 2'(col_fill_r[x] > 2'd0 && col_slots_r[x][0] == current[SLOT_W-1:0])
           + 2'(col_fill_r[x] > 2'd1 && col_slots_r[x][1] == current[SLOT_W-1:0]);
       passed[x] = col_ptr_r[x] != current;
-      remaining = remaining + SUM_W'(fifo_current[x]);
-      if (!passed[x]) begin
-        remaining = remaining + SUM_W'(col_loaded_r[x] ? col_left_r[x] : count_table_r[current[1:0]][x]);
-      end
+      col_due[x] = passed[x] ? '0 : col_loaded_r[x] ? col_left_r[x] : count_table_r[current[1:0]][x];
+      col_read[x] = (fifo_current[x] == '0) && (col_due[x] == '0);
+      remaining = remaining + SUM_W'(fifo_current[x]) + SUM_W'(col_due[x]);
     end
   end
 
@@ -336,6 +340,65 @@ module sgr_formal_builder
     !merging || u_builder.expected_r == u_builder.merged_r + remaining
         + SUM_W'(u_builder.u_merge.g_group[0].fifo_count));
 
+  // Raster order. A column opens for an event when it was counted, and a
+  // closed column has no record of the slot left, at its head, popped or due.
+  // A record leaves the merge only once every lower column is closed, and
+  // the group FIFO and the pops stay in column order.
+  logic raster;
+  logic [REGION_COLS-1:0] counted;
+  logic [REGION_COLS-1:0] col_open;
+  logic [COL_W-1:0] last_col;
+
+  assign raster = merging && u_builder.raster_r;
+  assign col_open = u_builder.u_merge.col_open_r;
+  assign last_col = u_builder.u_merge.last_col_r;
+
+  function automatic logic [REGION_COLS-1:0] nonzero(input slot_ptr_t slot);
+    logic [REGION_COLS-1:0] mask;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      mask[x] = count_table_r[slot[1:0]][x] != '0;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [REGION_COLS-1:0] below(input logic [COL_W-1:0] column);
+    logic [REGION_COLS-1:0] mask;
+    for (int x = 0; x < REGION_COLS; x++) begin
+      mask[x] = COL_W'(x) < column;
+    end
+    return mask;
+  endfunction
+
+  assign counted = nonzero(current);
+
+  a_occupied_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    5'(u_builder.u_occupied_fifo.wr_ptr_r - u_builder.u_occupied_fifo.rd_ptr_r)
+        == 5'(u_builder.u_occupied_fifo.count_r)
+        && slot_ptr_t'(count_ptr_r - u_builder.next_ptr_r) == slot_ptr_t'(u_builder.occupied_level));
+
+  for (genvar k = 0; k < OUTSTANDING; k++) begin : g_occupied_check
+    a_occupied_value :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(k) >= 32'(u_builder.occupied_level) || u_builder.u_occupied_fifo.mem_r[
+          u_builder.u_occupied_fifo.rd_ptr_r + 5'(k)] == nonzero(u_builder.next_ptr_r + slot_ptr_t'(k)));
+  end
+
+  a_open_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !merging || ((col_open & ~counted) == '0 && u_builder.u_merge.occupied_r == counted));
+  a_raster_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !raster || (col_open & below(last_col)) == '0);
+  a_raster_lower_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(raster && u_builder.merge_take) || (~col_read & below(u_builder.merge_record.col)) == '0);
+
+  c_raster_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_builder.close_data && u_builder.raster_r && u_builder.forwarded_r >= 2
+        && u_builder.u_merge.last_col_r != '0);
+
   // Merge pops and the group FIFO hold records of the merged slot only
   a_group_merging :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -352,6 +415,23 @@ module sgr_formal_builder
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
           || entry.slot == current[SLOT_W-1:0]);
+
+    // Raster order of the entries, behind the last record out and ahead of
+    // the pop
+    a_group_raster :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !raster || 32'(k) >= 32'(u_builder.u_merge.g_group[0].fifo_count)
+          || ((col_open & below(entry.col)) == '0 && entry.col >= last_col
+          && (popping & below(entry.col)) == '0));
+    if (k == 1) begin : g_second
+      col_record_t first;
+      fine_t first_codes;
+      assign {first, first_codes} = u_builder.u_merge.g_group[0].u_fifo.mem_r[
+          u_builder.u_merge.g_group[0].u_fifo.rd_ptr_r];
+      a_group_raster_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !raster || u_builder.u_merge.g_group[0].fifo_count != 2'd2 || entry.col >= first.col);
+    end
 
     // Pixels that did not fire carry zero codes, as the column sends them
     for (genvar p = 0; p < REGION_PIXELS; p++) begin : g_unfired
@@ -544,6 +624,13 @@ module sgr_formal_builder
             stored == '0) : stored == '0));
     end
 
+    a_closed_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(merging && !col_open[x]) || (col_read[x] && !popping[x]));
+    a_raster_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(raster && popping[x]) || ((col_open & below(COL_W'(x))) == '0 && COL_W'(x) >= last_col));
+
     a_pop_target :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !popping[x] || (merging && col_fill_r[x] != '0
@@ -568,6 +655,7 @@ module sgr_formal_builder
       .i_rst_n             (i_rst_n),
       .i_clear             (i_clear),
       .i_hold              (i_hold),
+      .i_cluster_enable    (i_cluster_enable),
       .i_event_valid       (event_valid_r),
       .i_event             (event_r),
       .o_event_ready       (event_ready),
