@@ -75,12 +75,18 @@ package sgr_model_pkg;
 
   // When the builder takes a header from the queue, at most
   // QUEUE_ITEMS_AHEAD items and QUEUE_WORDS_AHEAD event words wait ahead of
-  // it, and the frame that carries it is filled QUEUE_TAKE_LEAD cycles after
-  // the take at the earliest (interface specification, Leaving the event
-  // queue)
-  localparam int QUEUE_ITEMS_AHEAD = 12;
-  localparam int QUEUE_WORDS_AHEAD = 11;
+  // it (both in the testbench package, with K), and the frame that carries it
+  // is filled QUEUE_TAKE_LEAD cycles after the take at the earliest
+  // (interface specification, Leaving the event queue)
   localparam longint unsigned QUEUE_TAKE_LEAD = 3;
+
+  // A CTRL write decoded in d changes bit 6 as the event builder sees it
+  // from d + 2 on (interface specification, Cluster building)
+  localparam longint unsigned CLUSTER_WRITE_DELAY = 2;
+
+  // Open-cluster limits of the cluster builder
+  localparam int unsigned CLUSTER_OPEN_RECORDS = 32;
+  localparam int unsigned CLUSTER_OPEN_CLUSTERS = 16;
 
   // An internal trigger may be decided up to INTERNAL_DECISION_MARGIN cycles
   // either side of its decode, a margin of the model's own
@@ -183,10 +189,30 @@ package sgr_model_pkg;
     // leaves k open), or for an event queued in PRBS mode the decode of the
     // write that ends the mode.
     longint unsigned earliest_take;
-    // CTRL writes known when the event settles, each with its bit 5
+    // CTRL writes known when the event settles, each with its bits 5 and 6
     longint unsigned fine_write_cycle[$];
     bit fine_write_value[$];
+    bit cluster_write_value[$];
   } exp_event_t;
+
+  // A cluster as the model builds it: indices of its members in the record
+  // list given, in member order, and its split mark
+  typedef struct {
+    int unsigned members[$];
+    bit split;
+  } exp_cluster_t;
+
+  // What the cluster rules met, for coverage
+  typedef struct {
+    int unsigned clusters;
+    int unsigned multi_member;
+    int unsigned merges[5];
+    int unsigned corner_touches;
+    int unsigned split_records;
+    int unsigned split_clusters;
+    int unsigned split_touch;
+    int unsigned escapes;
+  } cluster_stats_t;
 
   typedef struct {
     bit [4:0] addr;
@@ -877,7 +903,7 @@ package sgr_model_pkg;
     function bit [15:0] write_mask(int unsigned addr);
       case (addr)
         1: return 16'h01FF;
-        2: return 16'h003F;
+        2: return 16'h007F;
         4: return 16'hF0FF;
         6: return 16'h00FF;
         default: return 16'hFFFF;
@@ -1932,9 +1958,11 @@ package sgr_model_pkg;
       end
       events[k].fine_write_cycle.delete();
       events[k].fine_write_value.delete();
+      events[k].cluster_write_value.delete();
       foreach (ctrl_changes[n]) begin
         events[k].fine_write_cycle.push_back(ctrl_changes[n].cycle);
         events[k].fine_write_value.push_back(ctrl_changes[n].value[5]);
+        events[k].cluster_write_value.push_back(ctrl_changes[n].value[6]);
       end
       foreach (clears[c]) begin
         if (events[k].may_data && events[k].decode_cycle < clears[c].decode_cycle &&
@@ -2454,6 +2482,166 @@ package sgr_model_pkg;
         if (counted_lo && want[n].lo != 16'hFFFF) want[n].lo++;
         if (counted_hi && want[n].hi != 16'hFFFF) want[n].hi++;
       end
+    end
+  endfunction
+
+  // ==== Cluster building ====
+
+  function automatic int unsigned raster_key(tb_record_t record);
+    return record.col * 256 + record.row;
+  endfunction
+
+  // Pixel touch of two records: 0 none, 1 only across a pixel corner, 2 with
+  // two pixels that share an edge
+  function automatic int unsigned touch_kind(tb_record_t a, tb_record_t b);
+    int unsigned kind = 0;
+    int dx;
+    int dy;
+    for (int pa = 0; pa < 16; pa++) begin
+      if (!a.hitmap[pa]) continue;
+      for (int pb = 0; pb < 16; pb++) begin
+        if (!b.hitmap[pb]) continue;
+        dx = (4 * int'(a.col) + pa % 4) - (4 * int'(b.col) + pb % 4);
+        dy = (4 * int'(a.row) + pa / 4) - (4 * int'(b.row) + pb / 4);
+        if (dx < -1 || dx > 1 || dy < -1 || dy > 1) continue;
+        if (dx == 0 || dy == 0) return 2;
+        kind = 1;
+      end
+    end
+    return kind;
+  endfunction
+
+  function automatic bit neighbour_regions(tb_record_t a, tb_record_t b);
+    int dc = int'(a.col) - int'(b.col);
+    int dr = int'(a.row) - int'(b.row);
+    return dc >= -1 && dc <= 1 && dr >= -1 && dr <= 1 && !(dc == 0 && dr == 0);
+  endfunction
+
+  // Clusters of one event's records by the numbered rules of the
+  // specification. The records may come in any order and are taken in
+  // raster order. Members are given as indices into `records`.
+  function automatic void build_clusters(tb_record_t records[$], output exp_cluster_t clusters[$],
+                                         inout cluster_stats_t stats);
+    int unsigned order[$];
+    int position[int];
+    int owner[];
+    bit is_open[$];
+    bit closed_split[$];
+    bit absorbed[$];
+    int unsigned first_arrival[$];
+    int unsigned newest_col[$];
+    exp_cluster_t built[$];
+    int unsigned i;
+    int unsigned c;
+    int unsigned r;
+    int neighbours[$];
+    int touched[$];
+    int unsigned held;
+    int unsigned open_count;
+    bit split_touch;
+    int oldest;
+    int survivor;
+    int unsigned kind;
+    exp_cluster_t fresh;
+
+    clusters.delete();
+    foreach (records[i]) order.push_back(i);
+    order.sort() with (raster_key(records[item]));
+    owner = new[records.size()];
+    foreach (owner[i]) owner[i] = -1;
+
+    foreach (order[arrival]) begin
+      i = order[arrival];
+      c = records[i].col;
+      r = records[i].row;
+      neighbours.delete();
+      touched.delete();
+
+      // normal close
+      foreach (built[k]) if (is_open[k] && newest_col[k] + 2 <= c) is_open[k] = 0;
+
+      // earlier neighbours that touch R
+      if (r > 0 && position.exists(int'(c * 256 + r - 1))) neighbours.push_back(position[c*256+r-1]);
+      if (c > 0) begin
+        if (r > 0 && position.exists(int'((c - 1) * 256 + r - 1))) neighbours.push_back(position[(c-1)*256+r-1]);
+        if (position.exists(int'((c - 1) * 256 + r))) neighbours.push_back(position[(c-1)*256+r]);
+        if (position.exists(int'((c - 1) * 256 + r + 1))) neighbours.push_back(position[(c-1)*256+r+1]);
+      end
+      for (int n = neighbours.size() - 1; n >= 0; n--) begin
+        kind = touch_kind(records[i], records[neighbours[n]]);
+        if (kind == 0) neighbours.delete(n);
+        else if (kind == 1) stats.corner_touches++;
+      end
+
+      // limits
+      held = 0;
+      open_count = 0;
+      foreach (built[k]) begin
+        if (!is_open[k]) continue;
+        held += built[k].members.size();
+        open_count++;
+      end
+      foreach (neighbours[n]) if (is_open[owner[neighbours[n]]]) touched.push_back(owner[neighbours[n]]);
+      if (held >= CLUSTER_OPEN_RECORDS || (touched.size() == 0 && open_count >= CLUSTER_OPEN_CLUSTERS)) begin
+        oldest = -1;
+        foreach (built[k])
+          if (is_open[k] && (oldest < 0 || first_arrival[k] < first_arrival[oldest])) oldest = k;
+        is_open[oldest] = 0;
+        closed_split[oldest] = 1;
+        built[oldest].split = 1;
+        if (held >= CLUSTER_OPEN_RECORDS) stats.split_records++;
+        else stats.split_clusters++;
+      end
+
+      // join
+      touched.delete();
+      split_touch = 0;
+      foreach (neighbours[n]) begin
+        if (closed_split[owner[neighbours[n]]]) split_touch = 1;
+        if (is_open[owner[neighbours[n]]]) touched.push_back(owner[neighbours[n]]);
+      end
+      touched = touched.unique();
+      touched.sort() with (first_arrival[item]);
+      if (split_touch) stats.split_touch++;
+      if (touched.size() == 0) begin
+        fresh.members.delete();
+        fresh.members.push_back(i);
+        fresh.split = split_touch;
+        built.push_back(fresh);
+        is_open.push_back(1);
+        closed_split.push_back(0);
+        absorbed.push_back(0);
+        first_arrival.push_back(arrival);
+        newest_col.push_back(c);
+        owner[i] = built.size() - 1;
+      end else begin
+        survivor = touched[0];
+        if (touched.size() > 1) stats.merges[touched.size()]++;
+        for (int t = 1; t < touched.size(); t++) begin
+          foreach (built[touched[t]].members[m]) begin
+            built[survivor].members.push_back(built[touched[t]].members[m]);
+            owner[built[touched[t]].members[m]] = survivor;
+          end
+          built[survivor].split |= built[touched[t]].split;
+          is_open[touched[t]] = 0;
+          absorbed[touched[t]] = 1;
+        end
+        built[survivor].members.push_back(i);
+        built[survivor].split |= split_touch;
+        newest_col[survivor] = c;
+        owner[i] = survivor;
+      end
+      position[c*256+r] = i;
+    end
+
+    // end of the event: every cluster left
+    foreach (built[k]) begin
+      if (absorbed[k]) continue;
+      clusters.push_back(built[k]);
+      stats.clusters++;
+      if (built[k].members.size() > 1) stats.multi_member++;
+      for (int m = 1; m < built[k].members.size(); m++)
+        if (!neighbour_regions(records[built[k].members[m]], records[built[k].members[m-1]])) stats.escapes++;
     end
   endfunction
 

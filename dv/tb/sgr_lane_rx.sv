@@ -280,10 +280,33 @@ module sgr_lane_rx
       item_words.push_back(item_words[item_words.size()-1]);
     end
     header_items.push_back(item_words.size());
+    take_floor(item_words.size());
     item_words.push_back(word_cycles.size() - 1);
     end_pending = !word[16] && !word[11];
     data_word_first = -1;
     data_bits_used = 0;
+  endfunction
+
+  // Word w - 12 for a header that is item h, where item h - 12 - K starts
+  // in word w, or the last word before it that was not late
+  bit next_floor_known = 1'b0;
+  longint unsigned next_floor_cycle = 0;
+
+  localparam int ITEMS_AHEAD = QUEUE_ITEMS_AHEAD;
+  localparam int WORDS_AHEAD = QUEUE_WORDS_AHEAD;
+
+  function automatic void take_floor(input int header_item);
+    int word;
+    int item;
+    next_floor_known = 1'b0;
+    item = header_item - ITEMS_AHEAD;
+    if (item < 0) return;
+    word = item_words[item];
+    word = word - WORDS_AHEAD - 1;
+    while (word >= 0 && word_late[word]) word--;
+    if (word < 0) return;
+    next_floor_known = 1'b1;
+    next_floor_cycle = word_cycles[word];
   endfunction
 
   function automatic void log_record(input int unsigned bits);
@@ -714,6 +737,8 @@ module sgr_lane_rx
     if (open_event.record_count > MAX_RECORDS) begin
       rx_error($sformatf("header with record count %0d", open_event.record_count));
     end
+    open_event.take_floor_known = next_floor_known;
+    open_event.take_floor_cycle = next_floor_cycle;
     open_event.format_known = 1'b0;
     open_event.clustered = 1'b0;
     open_event.clusters.delete();

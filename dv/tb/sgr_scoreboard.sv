@@ -69,6 +69,16 @@ package sgr_scoreboard_pkg;
     int unsigned fine_records = 0;
     longint unsigned fine_narrowest = 64'hFFFF_FFFF_FFFF_FFFF;
 
+    // Earliest cycle in which the previous event can have been taken from
+    // the event queue, given the formats seen so far
+    longint unsigned mode_take = 0;
+    int unsigned cluster_events = 0;
+    int unsigned plain_events = 0;
+    int unsigned mode_either = 0;
+    int unsigned cluster_cut_events = 0;
+    int unsigned cluster_truncated_events = 0;
+    cluster_stats_t cluster_cover;
+
     function new(string setup, int unsigned seed);
       this.setup = setup;
       this.seed = seed;
@@ -165,6 +175,125 @@ package sgr_scoreboard_pkg;
       fine_words = got.data_words;
     endfunction
 
+    // CTRL bit 6 as the event builder sees it in a cycle
+    function bit cluster_in_force(exp_event_t exp, longint unsigned cycle);
+      bit value = 0;
+      foreach (exp.fine_write_cycle[n])
+        if (exp.fine_write_cycle[n] + CLUSTER_WRITE_DELAY <= cycle) value = exp.cluster_write_value[n];
+      return value;
+    endfunction
+
+    // The format bit must be bit 6 in some cycle b(n) that the bounds of
+    // Leaving the event queue allow and that follows the previous event's
+    // take. As with the fine flag, keeping the earliest such cycle is exact.
+    // A header-only event shows no format but still takes a cycle.
+    function void check_cluster_mode(int k, exp_event_t exp, tb_event_t got, string what);
+      longint unsigned lo = 0;
+      longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF;
+      longint unsigned take;
+      bit found = 0;
+      bit other = 0;
+      if (k != 0) lo = mode_take + 1;
+      if (exp.external && exp.decode_cycle + QUEUE_DECISION_DELAY + 1 > lo)
+        lo = exp.decode_cycle + QUEUE_DECISION_DELAY + 1;
+      if (got.take_floor_known && got.take_floor_cycle > FRAME_LAST_BYTE + FILL_LEAD &&
+          got.take_floor_cycle - FRAME_LAST_BYTE - FILL_LEAD + 1 > lo)
+        lo = got.take_floor_cycle - FRAME_LAST_BYTE - FILL_LEAD + 1;
+      if (got.fill_known) hi = frame_fill(got.header_port_cycle, got.header_lane) - QUEUE_TAKE_LEAD;
+      if (lo > hi) begin
+        fail(got.header_cycle, $sformatf("%s must have left the event queue from cycle %0d on and by cycle %0d, which no cycle fits",
+                                         what, lo, hi));
+        mode_take = lo;
+        return;
+      end
+      take = lo;
+      if (got.format_known) begin
+        if (got.clustered) cluster_events++;
+        else plain_events++;
+        if (cluster_in_force(exp, take) == got.clustered) found = 1;
+        else other = 1;
+        foreach (exp.fine_write_cycle[n]) begin
+          longint unsigned at = exp.fine_write_cycle[n] + CLUSTER_WRITE_DELAY;
+          if (at <= lo || at > hi) continue;
+          if (cluster_in_force(exp, at) != got.clustered) other = 1;
+          else if (!found) begin
+            take = at;
+            found = 1;
+          end
+        end
+        if (!found)
+          fail(got.header_cycle, $sformatf("%s format bit %0d, but CTRL bit 6 is %0d in every take cycle from %0d to %0d",
+                                           what, got.clustered, !got.clustered, lo, hi));
+        if (found && other) mode_either++;
+      end
+      mode_take = take;
+    endfunction
+
+    function string cluster_text(tb_record_t records[$], int unsigned members[$], bit split);
+      string text = split ? "split" : "whole";
+      foreach (members[m]) text = {text, $sformatf(" (%0d,%0d)", records[members[m]].col, records[members[m]].row)};
+      return text;
+    endfunction
+
+    // A cluster-format event: the first 1,024 records in raster order when
+    // truncated, and the clusters that the model builds from the records
+    // received, matched by first member. Members and split marks are exact,
+    // the order of the clusters is free.
+    function void check_clusters(exp_event_t exp, tb_event_t got, bit cut, string what);
+      exp_cluster_t want[$];
+      int by_first[int];
+      bit used[];
+      int unsigned got_members[$];
+      longint unsigned at = got.header_cycle;
+      cluster_stats_t stats;
+
+      if (!got.format_known || !got.clustered) return;
+      if (got.truncated) begin
+        int unsigned last_key = 0;
+        bit received[int];
+        cluster_truncated_events++;
+        foreach (got.records[r]) begin
+          received[raster_key(got.records[r])] = 1;
+          if (raster_key(got.records[r]) > last_key) last_key = raster_key(got.records[r]);
+        end
+        foreach (exp.records[e])
+          if (exp.records[e].status == REC_MUST && raster_key(exp.records[e].rec) < last_key &&
+              !received.exists(raster_key(exp.records[e].rec)))
+            fail(at, $sformatf("%s truncated in raster order without record %s, which comes before (%0d,%0d)", what,
+                               record_text(exp.records[e].rec), last_key / 256, last_key % 256));
+      end
+      if (cut) begin
+        cluster_cut_events++;
+        return;
+      end
+
+      stats = cluster_cover;
+      build_clusters(got.records, want, stats);
+      cluster_cover = stats;
+      used = new[want.size()];
+      foreach (want[n]) by_first[raster_key(got.records[want[n].members[0]])] = n;
+      foreach (got.clusters[k]) begin
+        int unsigned first_key = raster_key(got.records[got.clusters[k].first]);
+        int n;
+        got_members.delete();
+        for (int m = 0; m < got.clusters[k].size; m++) got_members.push_back(got.clusters[k].first + m);
+        if (!by_first.exists(first_key)) begin
+          fail(at, $sformatf("%s cluster %s does not start a cluster of the model", what,
+                             cluster_text(got.records, got_members, got.clusters[k].split)));
+          continue;
+        end
+        n = by_first[first_key];
+        used[n] = 1;
+        if (got_members != want[n].members || got.clusters[k].split != want[n].split)
+          fail(at, $sformatf("%s cluster expected %s, seen %s", what, cluster_text(got.records, want[n].members,
+                             want[n].split), cluster_text(got.records, got_members, got.clusters[k].split)));
+      end
+      foreach (want[n])
+        if (!used[n])
+          fail(at, $sformatf("%s cluster %s not received as one", what, cluster_text(got.records, want[n].members,
+                                                                                     want[n].split)));
+    endfunction
+
     // Takes a received pixel as a window edge of that pixel whose crossings
     // include the event's, the earliest one not read yet
     function bit take_loose(exp_event_t exp, tb_record_t got, int p, bit [31:0] count);
@@ -239,6 +368,7 @@ package sgr_scoreboard_pkg;
       bit must_truncate;
 
       check_fine_flag(k, exp, got, what);
+      check_cluster_mode(k, exp, got, what);
       if (got.count != exp.count || got.tag != exp.tag || got.event_num != exp.event_num)
         fail(at, $sformatf("%s header expected %s, seen %s", what, header_text(exp.count, exp.tag, exp.event_num),
                            header_text(got.count, got.tag, got.event_num)));
@@ -315,6 +445,7 @@ package sgr_scoreboard_pkg;
       if (got.records.size() > got.record_count)
         fail(at, $sformatf("%s header counts %0d records, %0d received", what, got.record_count, got.records.size()));
       if (cut) cut_seen++;
+      check_clusters(exp, got, cut || may_be_partial, what);
       foreach (exp.records[e]) begin
         if (seen[e]) continue;
         case (exp.records[e].status)
@@ -460,6 +591,16 @@ package sgr_scoreboard_pkg;
                setup, seed, events_checked, records_checked, replies_checked, replies_dropped, dropped_seen,
                incomplete_seen, overflow_seen, cut_seen, fine_events, fine_records, fine_either,
                (fine_narrowest == 64'hFFFF_FFFF_FFFF_FFFF) ? 0 : fine_narrowest);
+      cluster_summary();
+    endfunction
+
+    // Cover counts of the cluster rules over the events checked, for the
+    // tests to read or print
+    function void cluster_summary();
+      $display("clusters [%s seed %0d]: %0d cluster-format and %0d plain data events, %0d that may take either, %0d cut, %0d truncated; %0d clusters, %0d of several records, merges of 2/3/4 %0d/%0d/%0d, corner touches %0d, splits by records %0d, by clusters %0d, by touch %0d, escapes %0d",
+               setup, seed, cluster_events, plain_events, mode_either, cluster_cut_events, cluster_truncated_events,
+               cluster_cover.clusters, cluster_cover.multi_member, cluster_cover.merges[2], cluster_cover.merges[3], cluster_cover.merges[4],
+               cluster_cover.corner_touches, cluster_cover.split_records, cluster_cover.split_clusters, cluster_cover.split_touch, cluster_cover.escapes);
     endfunction
 
   endclass

@@ -21,6 +21,18 @@ package sgr_tb_pkg;
   // Widest fine-time code of the parameter range
   localparam int unsigned TB_FINE_W_MAX = 6;
 
+  // Items that the cluster builder can hold at once, K of the bound on the
+  // items ahead of a header taken from the event queue. The specification
+  // does not fix K yet, so this is a bound well above the store of 64
+  // records and the headers and end items beside it, which only widens the
+  // cycles that the model allows for a take.
+  localparam int CLUSTER_ITEMS_HELD = 96;
+
+  // Items and event words ahead of a header taken from the event queue, at
+  // most
+  localparam int QUEUE_ITEMS_AHEAD = 12 + CLUSTER_ITEMS_HELD;
+  localparam int QUEUE_WORDS_AHEAD = 11;
+
   // Frame kinds of the command link
   typedef enum int {
     FR_TRIGGER,
@@ -89,6 +101,11 @@ package sgr_tb_pkg;
     tb_cluster_t clusters[$];
     // Later members coded by escape, with the full column and row
     int unsigned escapes;
+    // Receive cycle of the last event word, not late, that was filled before
+    // the event builder took this event's header, by the bound on the items
+    // ahead of it
+    bit take_floor_known;
+    longint unsigned take_floor_cycle;
     longint unsigned header_cycle;
     int unsigned data_words;
     // Port cycle of the last byte and lane of the header's frame, and of the
