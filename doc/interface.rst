@@ -339,7 +339,7 @@ Address Name                Access TMR Reset           Fields
 0x01    LATENCY             RW     yes min(400, MAX_L) 8:0 latency ``L`` in crossings
 0x02    CTRL                RW     yes N_LANES-1       1:0 active lanes minus 1, 2 PRBS mode,
                                                        3 injection auto-trigger, 4 self-trigger enable,
-                                                       5 fine time
+                                                       5 fine time, 6 cluster building
 0x03    SERVICE_RATIO       RW     yes 64              15:0 ``R``, one logical frame in ``R`` is a service frame
 0x04    INJ_CONF            RW     yes 0x0010          7:0 delay in crossings, 15:12 phase
 0x05    SELFTRIG            RW     yes 0x0000          15:0 self-trigger truth table
@@ -358,7 +358,7 @@ Address Name                Access TMR Reset           Fields
 0x18    CNT_TMR_CORRECTIONS RO     no  0               TMR corrections
 0x19    CNT_STROBE_ERRORS   RO     no  0               strobe errors
 0x1A    CNT_LATENCY_REJECTS RO     no  0               rejected latency writes
-0x1B    CNT_INTERNAL_ERRORS RO     no  0               record count mismatches
+0x1B    CNT_INTERNAL_ERRORS RO     no  0               record count mismatches and cluster walk errors
 0x1C    CNT_REPLY_DROPS     RO     no  0               register reads dropped on a full reply FIFO
 ======= =================== ====== === =============== =========================================================
 
@@ -386,7 +386,9 @@ CTRL
   Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only
   while the link is idle. PRBS mode replaces the framed output (see PRBS).
   Bit 5 selects the record code of the events whose header the hit encoder
-  takes from then on, and may change at any time (see Fine time).
+  takes from then on, and may change at any time (see Fine time). Bit 6
+  selects the format of the events that the event builder takes from the
+  queue from then on, and may also change at any time (see Cluster building).
 
 SERVICE_RATIO
   ``R = 0`` disables the periodic service frame. Values 1 to 3 act as 4.
@@ -513,7 +515,8 @@ event queue full or not, and the queue counts as full even when the event
 builder takes a header from it in the same cycle.
 With nothing queued, the header of an empty event enters the framer (see
 Observation points) no more than 48 cycles after its trigger frame is decoded,
-and the delay is the same to the cycle for every such trigger.
+and the delay is the same to the cycle for every such trigger, with CTRL bit 6
+set or clear.
 
 Leaving the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -529,19 +532,25 @@ scheduling) and the event words defined under Fine time.
   after the cycle in which the event's trigger was decided.
 * The frame that carries the header of event ``n`` is filled in cycle
   ``b(n) + 3`` or later.
-* The builder hands the encoder a stream of *items*: every header, every
-  record, and one end item after the records of each data event. When it
-  takes the header of event ``n``, at most 12 items ahead of that header
-  wait in the builder and the encoder, and at most 11 event words wait
-  between the encoder and the frames.
+* The builder hands a stream of *items* through the cluster builder to the
+  encoder: every header, every record, and one end item after the records of
+  each data event. When it takes the header of event ``n``, at most
+  ``12 + K`` items ahead of that header wait in the builder, the cluster
+  builder and the encoder, and at most 11 event words wait between the
+  encoder and the frames.
 
-The last rule bounds ``b(n)`` from below. Let item ``h`` be the header of
-event ``n`` and let word ``w`` be the event word in which item ``h - 12``
-starts, where an end item counts as starting in the word of the item before
-it. Every event word before ``w`` has left the encoder by ``b(n)`` and at
-most 11 of them wait, so word ``w - 12`` was filled in cycle ``b(n) - 1`` or
-earlier. For example, if the header of event ``n`` is item 40 and item 28
-starts in event word 30, word 18 was filled before ``b(n)``.
+``K`` is the largest number of items that the cluster builder holds at once.
+Its value is not yet fixed in this specification.
+
+The last rule bounds ``b(n)`` from below. Items are numbered in the order in
+which they reach the encoder, which in an event with format bit 1 is the
+order of the clusters. Let item ``h`` be the header of event ``n`` and let
+word ``w`` be the event word in which item ``h - 12 - K`` starts, where an
+end item counts as starting in the word of the item before it. Every event
+word before ``w`` has left the encoder by ``b(n)`` and at most 11 of them
+wait, so word ``w - 12`` was filled in cycle ``b(n) - 1`` or earlier. For
+example, if the header of event ``n`` is item 40 and item ``28 - K`` starts
+in event word 30, word 18 was filled before ``b(n)``.
 
 Injection and self-trigger
 --------------------------
@@ -602,7 +611,9 @@ Event format
 ------------
 
 An event is one header control word followed by the data words of its
-records.
+records. The data begin with one *format bit*: 0 when the records follow one
+by one in the record code, and 1 when they follow grouped into clusters in the
+cluster code (see Cluster building). The header does not show the format.
 
 Header
 ~~~~~~
@@ -625,17 +636,20 @@ Bits    Field
 ======= =====================================================================
 
 The record count is the number of records of the selected crossing, up to
-1024. An event with more records sends the first 1024 (in any order), sets
-truncated, and ``CNT_TRUNCATED`` counts it. The count is made while the
-event is built, in a cycle that the ports do not show, so a read of
+1024. An event with more records sends 1024 of them, sets truncated, and
+``CNT_TRUNCATED`` counts it. With format bit 0 the records sent can be any
+1024 of the crossing's records, and with format bit 1 they are the first 1024
+in raster order (see Cluster building). The count is made while the event is
+built, in a cycle that the ports do not show, so a read of
 ``CNT_TRUNCATED`` decoded between the event's trigger and the arrival of its
 last data word may see the count with or without it.
 
 Record code
 ~~~~~~~~~~~
 
-Each record is a bit string of four fields, or five in an event with the
-fine-time flag set, most significant bit first:
+In an event with format bit 0, each record after the format bit is a bit
+string of four fields, or five in an event with the fine-time flag set, most
+significant bit first:
 
 #. Address, relative to the previous record of the event (column 0, row 0
    before the first). The first form that fits is used:
@@ -678,9 +692,82 @@ fine codes 9 (pixel 5) and 2 (pixel 6) is 42 bits, the 34 above followed by::
 
   1001 0010          fine codes 9 and 2
 
-Records are packed into 64-bit words from bit 63 down, running on across word
-boundaries. After an event's last record the word is filled with zeros. An
-event with no records has no data words.
+Cluster code
+~~~~~~~~~~~~
+
+In an event with format bit 1, the clusters follow the format bit one after
+another. A cluster starts with these fields:
+
+#. Address of the cluster's first member, in the address code of a record but
+   relative to the first member of the previous cluster of the event (column 0,
+   row 0 before the first cluster).
+#. Split bit, 1 when the cluster is marked split.
+#. Body of the first member: its hitmap, phase, ToT and, with the fine-time
+   flag, fine fields, exactly as in a record.
+#. Follow bit, 1 when another member of the cluster follows.
+
+Each later member is coded as its position relative to the member before it,
+then its body and then its follow bit. The position is ``0 nnn`` when the
+member's region is one of the eight neighbours of the region of the member
+before it, and otherwise the escape ``1 ccccccc rrrrrrr`` with the member's
+column and row. With ``dc`` the difference of the columns and ``dr`` that of
+the rows (member minus the member before it):
+
+===== ==== ====
+nnn   dc   dr
+===== ==== ====
+000   0    +1
+001   +1   -1
+010   +1   0
+011   +1   +1
+100   0    -1
+101   -1   -1
+110   -1   0
+111   -1   +1
+===== ==== ====
+
+Members of one cluster need not be neighbours in list order, because a merge
+appends one member list to another, so the escape does occur in normal
+operation. A one-record cluster is two bits longer than the same record in
+the record code.
+
+For example, take an event without the fine-time flag whose first cluster has
+two members. The first is the record in column 5, row 2 with pixels 13 and 14
+fired (row 3, columns 1 and 2) at phase 4 and ToT 3 and 12. The second is the
+record in column 5, row 3 with pixel 1 fired (row 0, column 1) at phase 5 and
+ToT 7, which touches pixel 13 of the first. The event's data begin with these
+57 bits::
+
+  1                  format bit: clusters
+  10 100 0000010     address: column 0 + 1 + 4, row 2
+  0                  not split
+  0                  root: rows 2-3 only
+  11                 rows 2-3: both column pairs
+  0 0                columns 0-1: row 3 only, then pixel 13 (second of its pair)
+  0 10               columns 2-3: row 3 only, then pixel 14 (first of its pair)
+  0 0100             one phase, 4
+  0011 1100          ToT 3 and 12
+  1                  another member follows
+  0 000              position: same column, row + 1
+  10                 root: rows 0-1 only
+  10                 rows 0-1: columns 0-1 only
+  10                 columns 0-1: row 0 only
+  0                  row 0: pixel 1 (second of its pair)
+  0 0101             one phase, 5
+  0111               ToT 7
+  0                  last member
+
+When this is the event's only cluster, its single data word is
+``0xD011888790A85700``. The same two records in the record code take 54 bits
+with the format bit.
+
+Packing
+~~~~~~~
+
+The format bit and the records or clusters after it are packed into 64-bit
+words from bit 63 down, running on across word boundaries. After an event's
+last record the word is filled with zeros. An event with no records has no
+data words and no format bit.
 
 Fine time
 ~~~~~~~~~
@@ -720,6 +807,91 @@ word before its header is filled in cycle ``d + 1`` or later. Between the two
 the flag can have either value, but it changes only once, so every event
 after the first with the new value has it too. A receiver decodes each event
 by its flag.
+
+Cluster building
+~~~~~~~~~~~~~~~~
+
+A particle that crosses a region boundary fires pixels in two or more
+regions, and each region sends its own record. With CTRL bit 6 set, the block
+groups the records of an event into clusters of records that touch, and
+sends each cluster as one unit in the cluster code.
+
+Two records of one event *touch* when a fired pixel of one and a fired pixel
+of the other differ by at most 1 in ``x`` and at most 1 in ``y``, where pixel
+``p`` of the region in column ``c`` and row ``r`` lies at
+``x = 4 c + (p mod 4)`` and ``y = 4 r + floor(p / 4)``. Their regions then
+share an edge or a corner. A cluster always holds whole records, so a record
+with one touching pixel joins with all its pixels.
+
+The format of event ``n`` is the value of CTRL bit 6 in the cycle ``b(n)`` in
+which the event builder takes the event from the queue (see Leaving the event
+queue). A CTRL write whose continuation 3 is decoded in cycle ``d`` changes
+bit 6 as the event builder sees it from cycle ``d + 2`` on. An event taken in
+cycle ``d + 1`` or earlier has the old format and one taken in ``d + 2`` or
+later has the new one. After reset bit 6 is 0.
+
+The ports do not show ``b(n)``. When bit 6 changes only once, in a write
+whose continuation 3 is decoded in cycle ``d``, event ``n`` has the old
+format if the frame of its header is filled in cycle ``d + 4`` or earlier. It
+has the new format if word ``w - 12`` of the last rule under Leaving the event
+queue is filled in cycle ``d + 1`` or later. Between the two the format can
+be either, but every data event after the first with the new format has it
+too. A header-only event has no format bit and shows neither.
+
+Records of an event with format bit 1 reach the cluster builder in raster
+order: columns in increasing order and, within a column, rows in increasing
+order. A region has at most one record in an event. For each record ``R`` in
+column ``c`` and row ``r``, in raster order, the cluster builder takes these
+steps in this order:
+
+#. Normal close. Every open cluster whose newest member (its member of
+   highest column) lies in column ``c - 2`` or lower closes, not split.
+#. Limits. If the open clusters hold 32 records, or if ``R`` touches no open
+   cluster and 16 clusters are open, the oldest open cluster (the one whose
+   first member came first) closes at once and is marked split. Its records
+   remain visible to later records as members of a cluster closed split.
+#. Join. Let ``T`` be the open clusters that ``R`` touches, and let ``S`` be
+   1 when ``R`` touches a record of a cluster closed split in this event. If
+   ``T`` is empty, ``R`` opens a new cluster with split mark ``S``. Otherwise
+   the clusters of ``T`` merge into the one with the earliest first member.
+   Their member lists are joined in the order of their first members, ``R``
+   is appended at the end, and the split mark is the OR of their marks and
+   ``S``. ``R`` can touch up to four clusters.
+
+At the end of the event every open cluster closes, not split. The limits
+count open clusters only, so every split mark follows from the event's
+records alone and never from the lane's timing. When the cluster builder
+holds 64 records, open and closed, it holds its input, which delays the
+event but splits nothing.
+
+For example, the records in column 2, rows 1 and 3, are not neighbours and
+open two clusters. A record in column 3, row 2 that touches both merges them,
+and the cluster sends its members in the order (2, 1), (2, 3), (3, 2). The
+second member is two rows above the first, so its position is the escape
+``1 0000010 0000011``, and the third has the position ``0 001``.
+
+A closed cluster leaves whole. Its members leave one after another in list
+order, and no member of another cluster comes between them. Every cluster
+leaves exactly once. The order of the clusters within an event is free, so a
+model compares the set of clusters of each event, while the member order and
+the split mark of each cluster are exact. Only the records that an event
+sends are built into clusters (see Header for truncation). In an event with
+format bit 0 the records pass the cluster builder in the order in which they
+arrive, which is free as before.
+
+The header of an event waits in the cluster builder until every cluster of
+the previous event has left, and then passes after a fixed delay. A clear
+empties the records and clusters held in the cluster builder, but every
+header that the event builder has taken still leaves. An event that has not
+sent all its records when the clear starts ends as the event being sent does
+under Clear, with fewer records than its header says.
+
+Each cluster keeps its member count. Its readout ends after that many
+members, and when the last of them is not the end of the cluster's member
+list, one internal error is counted in ``CNT_INTERNAL_ERRORS`` and the
+cluster can carry wrong members. Only an upset in the cluster builder can
+cause this, and the cluster builder is set up again at every header, so the
+fault does not outlive its event.
 
 Output link
 -----------
@@ -858,6 +1030,7 @@ Event queue full                                     Trigger lost, lost flag on 
 Region buffer full                                   Record lost, overflow flag on the events            CNT_LOST_RECORDS
 Event over 1024 records                              1024 sent, truncated flag                           CNT_TRUNCATED
 Record count differs from records merged             Event sent as merged                                CNT_INTERNAL_ERRORS
+Cluster list does not end at its member count       Cluster sent with its member count of records       CNT_INTERNAL_ERRORS
 Register read with the reply FIFO full               Reply dropped                                       CNT_REPLY_DROPS
 TMR copy disagrees                                   Copy rewritten                                      CNT_TMR_CORRECTIONS
 Pixel configuration access while busy                Access dropped                                      CNT_CMD_ERRORS
@@ -893,4 +1066,10 @@ Triggers in PRBS mode                                    Events wait in the queu
 Clear in PRBS mode                                       Queued data events leave dropped after the mode ends
 Readout of a record and the write of its ToT             Cannot meet: ToT is final 16 crossings after the hit,
                                                          and the latency is at least 32
+CTRL bit 6 write and the event builder taking an event   An event taken in cycle ``d + 1`` or earlier of a
+                                                         write decoded in ``d`` has the old format, one
+                                                         taken from ``d + 2`` on the new
+Clear and a header waiting in the cluster builder        Header leaves, its event is cut by the clear
+Record count mismatch and cluster walk error in a cycle  Both counted, CNT_INTERNAL_ERRORS adds 2
+Clusters of one event                                    Leave in any order, each whole and exactly once
 ======================================================== ==========================================================
