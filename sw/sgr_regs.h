@@ -60,6 +60,8 @@
 #define SGR_CTRL_SELFTRIG_SHIFT         4u
 #define SGR_CTRL_FINE_MASK              0x0020u
 #define SGR_CTRL_FINE_SHIFT             5u
+#define SGR_CTRL_CLUSTER_MASK           0x0040u
+#define SGR_CTRL_CLUSTER_SHIFT          6u
 
 /* SERVICE_RATIO: 0 disables the periodic service frame, 1 to 3 act as 4 */
 #define SGR_SERVICE_RATIO_MASK          0xFFFFu
@@ -201,6 +203,10 @@
 #define SGR_FINE_W_DEFAULT              4u
 #define SGR_FINE_W_MIN                  1u
 #define SGR_FINE_W_MAX                  6u
+
+/* Event data begin with one format bit, then records or clusters */
+#define SGR_FORMAT_RECORDS              0u
+#define SGR_FORMAT_CLUSTERS             1u
 
 /* Output scrambler x^58 + x^39 + 1 and PRBS-31 x^31 + x^28 + 1 taps */
 #define SGR_SCRAMBLER_TAP_NEAR          39u
