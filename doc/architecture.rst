@@ -5,7 +5,8 @@ The block has two halves. The matrix holds ``REGION_COLS`` columns of
 ``REGION_ROWS`` regions of 4 x 4 pixels, and each column has a readout at
 the bottom edge. The periphery holds the crossing timing, the command
 decoder, trigger control (TTC), injection and self-trigger, configuration and
-monitoring, the event builder, the hit encoder and the output framer. All
+monitoring, the event builder, the cluster builder, the hit encoder and the
+output framer. All
 units run on ``i_clk`` at 360 MHz, and a crossing is nine cycles long.
 
 The halves talk through three narrow paths:
@@ -36,6 +37,9 @@ The halves talk through three narrow paths:
                      |        event builder <=(2) counts, passed = readouts
                      |             |        <=(3) records ======= FIFOs
                      |             v                      :
+                     |        cluster builder             :
+                     |             |                      :
+                     |             v                      :
                      |        hit encoder                 :
                      |             |                      :
                      +- replies -> framer -> o_lane_data  :
@@ -50,8 +54,9 @@ the selected crossing tag it with the trigger's slot and report a match bit.
 The match bits are counted on their way back, so the event builder knows the
 record count before any record is read and sends the header first. The column
 readouts then read the tagged records in slot order into their FIFOs, the
-builder merges them, the hit encoder packs them into 64-bit words and the
-framer sends them. The fine codes travel with every record, and the encoder
+builder merges them, the cluster builder groups them into clusters when CTRL
+bit 6 was set as the event was taken, the hit encoder packs them into 64-bit
+words and the framer sends them. The fine codes travel with every record, and the encoder
 adds them to the record code of an event if CTRL bit 5 was set when it took
 the event's header.
 
@@ -932,6 +937,19 @@ codes.
 The event builder sets the header's fine-time flag to zero, and the encoder
 sets it.
 
+The event's format is fixed here. In the cycle in which the builder takes an
+event from the queue it copies ``i_cluster_enable`` (CTRL bit 6, with no
+register in front) into the event's mode, and sends it as ``cluster`` on the
+header item. With the mode set, the merge runs in raster order. The pipeline
+stays as it is, but each arbiter picks the lowest column (or group) that
+still has records of the current slot and stays with it until that column
+is done, by the same per-column completion test that ends an event. An upset
+count therefore cannot hang it. A column with a count of zero is skipped
+without a wait. While the current column's FIFO holds a record of the slot
+the merge still moves one record per cycle, and truncation keeps the first
+1,024 records in raster order. With the mode clear the merge is round-robin
+as described above.
+
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
 the group FIFOs were empty, and the group FIFOs are still empty. A column keeps its records in slot order, so once it has passed the
@@ -967,6 +985,93 @@ taken goes on until the framer's input FIFO is full.
 ``o_event_ready``, ``o_col_ready`` and ``o_item_ready`` are low in reset.
 The first cycle after reset accepts an event or an item, and a record at a
 column head in that cycle is popped in the next.
+
+Cluster builder
+---------------
+
+The cluster builder (``sgr_cluster_builder``) sits between the event builder
+and the hit encoder. In a cluster-format event it groups the records into
+clusters as they pass, keeps each open cluster as a member list in a record
+store, and sends every closed cluster whole, one record per cycle, with a
+``cluster_mark_t`` beside each record (``first``, ``last`` and the cluster's
+``split``). A plain-format event passes in arrival order, and every record
+is then its own cluster with ``first`` and ``last`` set. The rules it
+implements are those of *Cluster building* in the specification.
+
+=================== ===========================================================
+Part                Work
+=================== ===========================================================
+row tables          Edge pixels and cluster of each record of the previous and
+                    the current column, and the touch test
+cluster table       The 16 open clusters, merges, normal close and the limits
+record store        64 records in a RAM, member lists, free map, close queue
+                    and the readout walk
+``sgr_ram_1r1w``    RAM wrapper of the record store
+=================== ===========================================================
+
+Records arrive in raster order, so a new record at ``(c, r)`` can only touch
+the record at ``(c, r - 1)`` and those at ``(c - 1, r - 1)``, ``(c - 1, r)``
+and ``(c - 1, r + 1)``. We keep two tables indexed by row, one for column
+``c`` and one for column ``c - 1``, and swap them when the column changes.
+An entry holds the record's top pixel row and right pixel column, seven bits,
+which is all that a later record can touch, and the record's cluster number
+or a closed-split mark. The test against each of the four neighbours is a
+few ANDs of the new record's bottom row or left column with the stored bits
+shifted by one pixel. A column step of more than one empties the previous
+column's table.
+
+The cluster table has one entry per open cluster: the head and tail of its
+member list, its member count, the column of its newest member, its split
+mark and its age, which orders the clusters by their first member. A record
+that touches no open cluster takes a free entry. One that touches one
+cluster is appended at its tail. One that touches two to four clusters
+merges them into the oldest: each absorbed list is linked after the tail of
+the list before it in age order, the record goes last, and the counts and
+split marks are combined. A merge writes one next pointer per joined list.
+The pointers are flops, so a merge never waits for the RAM, but a merge can
+take one cycle more, during which the unit holds its input.
+
+Before each record is joined, the cluster table closes every open cluster
+whose newest member lies two or more columns back. It also counts the open
+clusters and the records they hold. When the open clusters already hold 32
+records, or the record touches none of them while 16 are open, the oldest
+open cluster closes at once, marked split. Whenever a cluster closes or is
+absorbed, every row-table entry that names its number is rewritten in the
+same cycle, to the surviving cluster after a merge and to the closed-split
+mark after a limit close. The number is then free, and no stale entry can
+send a later record into an unrelated cluster that took it.
+
+The record store is a 64-entry RAM of the records without their slot, with
+a free map and a next pointer per entry in flops. A closed cluster goes into
+a close queue as its head and member count, and the walk reads its members
+one per cycle by following the pointers, while new records keep arriving on
+the write port. The walk stops after the member count. If the entry it
+stops on is not the cluster's tail, it pulses ``o_cnt_internal_error``,
+which the configuration unit adds to ``CNT_INTERNAL_ERRORS``. A full store
+holds the input rather than split a cluster, so only the open limits can
+split, and those depend on the event's records alone. The store holds the
+32 open records and as much again of closed clusters waiting for the lane.
+
+A header waits in the unit until every cluster of the previous event has
+left and then passes after a fixed delay. Since the store is empty at that
+point, we set the free map, the pointers and both tables up again at every
+header, so an upset in them is gone by the next event. A clear empties the
+store, the tables and the cluster table, but every header in the unit still
+goes on to the encoder, so an event that the event builder has already taken
+from the queue cannot vanish. The event being cut ends as it does in the
+event builder and the encoder.
+
+The record store is the block's first memory. ``sgr_ram_1r1w`` has a write
+port and a read port with data one cycle after the read enable, and is a
+plain array in simulation. When ``SGR_RAM_MACROS`` is defined, as it is for
+layout, and the array is larger than 4,096 bits, it places the PDK's
+``fakeregfile_64x64`` register files (64 words of 64 bits, one read and one
+write port), ``ceil(WIDTH / 64)`` of them side by side. The store's word is
+158 bits plus ``16 FINE_W`` (222 at the default ``FINE_W`` and 254 at 6), so
+four macros hold it. The macro's library has a single corner, and the
+layout uses it at both WC and BC. The README says so with the timing
+results. The row tables, the cluster table, the pointers and the free map
+are flops.
 
 Hit encoder
 -----------
@@ -1010,6 +1115,17 @@ holds the input for one cycle per extra chunk, so a full fine-time record at
 to column 0, row 0, and ``ENC_END`` flushes a partly filled word with zeros.
 A record's bits reach the word being built seven cycles after the record is
 taken, and the output FIFO's ready stalls the whole pipeline.
+
+The event's format comes with its header item (``cluster``), and the
+encoder keeps it for the event's records as it does the fine-time mode. The
+format bit goes in front of the first record of the event in both formats,
+and an event without records gets none. In a cluster-format event the marks
+of ``i_item_mark`` pick each record's fields. A record with ``first`` set
+starts a cluster, with its address taken against the first member of the
+previous cluster and followed by the split bit. A later member starts with
+its position against the member before it, the 4-bit neighbour code or the
+15-bit escape. Every member ends with the follow bit, which is the inverse of
+``last``.
 
 Output framer
 -------------
@@ -1092,6 +1208,10 @@ that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
 and a header also waits while the encoder still holds records of the previous
 event.
 
+The cluster builder adds its fixed header delay between the builder item
+FIFO and the encoder, in both formats. That delay is not yet in the table
+above.
+
 Resets and errors
 -----------------
 
@@ -1118,6 +1238,7 @@ Column bases (1 cycle) Read control reset, arbiter and FIFO flushed, records
                        from grants in flight dropped
 Event builder          Current event ended, column heads dropped, count path
                        flushed, events taken as header-only
+Cluster builder        Store, tables and clusters emptied, headers passed on
 Injection              Frames and summaries ignored, pending work dropped
 ====================== =======================================================
 
@@ -1137,7 +1258,8 @@ CNT_LOST             TTC              ``o_cnt_lost``
 CNT_INCOMPLETE       TTC              ``o_cnt_incomplete``
 CNT_LOST_RECORDS     matrix           ``overflows`` of each summary
 CNT_TRUNCATED        event builder    ``o_cnt_truncated``
-CNT_INTERNAL_ERRORS  event builder    ``o_cnt_internal_error``
+CNT_INTERNAL_ERRORS  event builder,   ``o_cnt_internal_error`` of each, both
+                     cluster builder  in one cycle add 2
 CNT_REPLY_DROPS      framer           ``o_reply_drop``
 CNT_TMR_CORRECTIONS  config           correction bits of the six registers
 CNT_LATENCY_REJECTS  config           TTC reject
