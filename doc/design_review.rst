@@ -529,3 +529,81 @@ as well and held.
        ``exact_early_fine_8x4_2lanes`` convert a quarter of the random edges
        in their first high cycle. All five pass, and all five fail on the
        front end without the wait.
+
+Review of cluster building
+--------------------------
+
+Cluster building groups the records of an event into clusters of touching
+records in a new unit between the event builder and the hit encoder, with the
+format chosen by CTRL bit 6 when the event is taken. A reviewer who had only
+the requirements and the plan worked a 2 x 2 cluster across the corner of
+four regions, a long cluster down a column, a U-shaped group that merges two
+clusters, clusters in adjacent columns, truncation in raster order and the
+mode taken per event through the plan, and these held. The cases below did
+not. None of the covering runs exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One lane at 48 x 40. Forty one-record clusters close and wait in the
+       store for the lane, the store fills at about the fortieth record, and
+       the next two-region cluster is closed early and marked split. With an
+       idle lane the same records are not split, so the split marks depended
+       on the lane's timing and no model could predict them. A store full of
+       closed clusters also had no safe action.
+     - high
+     - Only the limits on open clusters (32 records, 16 clusters) split a
+       cluster, and they depend on the event's records alone. A store with
+       no free entry holds the input. The store has 64 entries, room for the
+       open limit and as much again of closed clusters.
+     - top-level ``cluster_store_full_1lane_8x4``, which fills the store with
+       closed clusters on one lane and must show no split, and
+       ``cluster_burst_96x80``, the column burst with the mode on past the
+       open limits, every split predicted by the model. Neither has run.
+   * - Event A's clusters are still leaving on one lane when event B's
+       header reaches the cluster builder and waits there. A clear then
+       emptied the unit, B's header with it, and B, already out of the
+       queue, vanished without a flag.
+     - high
+     - A clear empties the store, the tables and the clusters, but every
+       header item in the unit passes on, and the cut event ends as an event
+       cut by a clear does in the event builder.
+     - top-level ``cluster_clear_wait_4x4``, a clear while a header waits
+       behind a long event, with every event of the trigger order received.
+       Not yet run.
+   * - Sixteen open clusters fill the table, the oldest closes split, and a
+       new record far away takes its number. A record next to the closed
+       cluster then reads the old number from the row table and joins the far
+       cluster. A number freed by a merge does the same.
+     - medium
+     - When a cluster closes or is absorbed, every row-table entry that names
+       it is rewritten in the same cycle, to the surviving cluster or to a
+       closed-split mark.
+     - top-level ``cluster_limits_4x4``, with sixteen open clusters and a
+       record that touches the one closed split, and the limits of
+       ``cluster_burst_96x80``. The cluster builder proof that the plan asks
+       for is not written. Not yet run.
+   * - An upset in a list pointer makes a cluster's walk loop forever, or an
+       upset in the free map leaks an entry for good, and the readout hangs
+       until a clear.
+     - medium
+     - The free map, the pointers and the tables are set up again at each
+       header. The walk ends after the cluster's member count, and a walk
+       that misses the tail counts an internal error.
+     - ``cluster.upsets``, which deposits flips in a list pointer and in the
+       free map of the cluster builder, with the readout going on, the next
+       events correct and the error counted. Not yet run.
+   * - The plan took header bit 22 for the format and left a 5-bit event
+       number, so events ``n`` and ``n + 32`` of a full 64-entry queue could
+       carry the same tag and number, against the rule that kept 6 bits for
+       fine time.
+     - low
+     - The format is one bit in front of the records of every data event,
+       and the header keeps its 6-bit event number.
+     - the lane receiver of every top-level run, which decodes both formats
+       by the format bit. Not yet run with the cluster builder in place.
