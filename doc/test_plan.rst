@@ -219,7 +219,9 @@ bounds to the received stream:
   filled. A frame received in cycle ``r`` on lane ``l`` was filled in cycle
   ``r - 15 + l``, as for replies.
 * When a header is taken, the frame of the word 12 words before the word in
-  which the item 12 places ahead starts was already filled.
+  which the item ``12 + K`` places ahead starts was already filled. Items
+  are counted in the order in which they reach the encoder, and ``K`` is the
+  bound that the specification gives for the cluster builder.
 * The takes come in event order, each after its event's decision cycle.
 
 The lane receiver logs every header and data word with its receive cycle and
@@ -261,6 +263,19 @@ unless the event may be cut by a clear. A truncated event must count exactly
 1,024 records and carry 1,024 distinct records of its crossing, any of them,
 and the truncated flag is required when more than 1,024 records must be
 stored.
+
+Every event with records must start with the format bit that the model
+allows for it (see Cluster building below). In a cluster-format event the
+records are checked as above, and the clusters are checked as well. The
+model builds them from the event's records with the rules of the
+specification, and the scoreboard matches each received cluster to an
+expected one by its first member's region, because the order of the clusters
+in an event is free. Within a cluster the members, their order and the split
+mark must be exact, and every member must be a record of the event. When a
+record of the event may be missing, the model builds the clusters from the
+records received instead, so the grouping is still checked exactly. A
+truncated cluster-format event must carry exactly the first 1,024 records of
+its crossing in raster order.
 
 Register replies are compared in read order, by address and value (exact, or
 within the model's range for counters), less the reads that the model drops
@@ -751,6 +766,78 @@ would have zero width and stop the build with errors of their own, so the
 matrix, column, hit encoder and testbench take those widths from ``FINE_W``
 with a floor of one bit. The build then stops on the range errors alone.
 
+Cluster building
+~~~~~~~~~~~~~~~~
+
+The front-end BFM places clusters at any pixel position, so that they cross
+region boundaries: 2 x 2 and 3 x 3 blocks of pixels, lines of up to eight
+pixels along a column and along a row, and pairs of pixels that meet only at
+a corner of four regions. The lane receiver decodes each event by its format
+bit. CTRL bit 6 is written through the command BFM like any other register.
+
+``cluster_switch`` checks the formats of successive events in the same way
+as fine_switch does the fine-time flag. A bit 6 write reaches the event
+builder two cycles after its decode, and an event is taken from the queue
+after its trigger is decided. An event whose header was received before the
+write was decoded therefore has the old format, and one whose trigger frame
+was decoded after the write has the new one. In between either format is
+accepted, but the formats of successive data events never go back to an
+earlier write.
+
+============================= ==================================== ==============================
+Run                           Build                                Test
+============================= ==================================== ==============================
+exact_cluster_on_4x4          4 x 4, one lane                      exact_hits, boundary clusters,
+                                                                   mode on
+exact_cluster_off_4x4         4 x 4, one lane                      exact_hits, boundary clusters,
+                                                                   mode written off
+exact_cluster_on_96x4         96 x 4 corner                        exact_hits, boundary clusters,
+                                                                   mode on
+exact_cluster_off_96x4        96 x 4 corner                        exact_hits, boundary clusters,
+                                                                   mode written off
+cluster_switch_4x4            4 x 4, one lane                      cluster_switch
+cluster_clear_wait_4x4        4 x 4, one lane                      clear while a header waits in
+                                                                   the cluster builder
+cluster_store_full_1lane_8x4  8 x 4, one lane                      far-apart one-record clusters
+                                                                   that fill the store, no split
+cluster_limits_4x4            4 x 4, one lane                      16 open clusters and more than
+                                                                   32 open records
+empty_latency_cluster_4x4     4 x 4, one lane                      empty_latency, mode on
+inject_sweep_cluster_4x4      4 x 4, one lane                      inject_sweep, mode on
+cluster_truncation_48x40      48 x 40 rate point                   truncation, mode on
+rate_48x40_cluster            48 x 40 rate point                   rate, mode on
+empty_latency_cluster_96x80   96 x 80 full size                    empty_latency, mode on
+cluster_burst_96x80           96 x 80 full size                    column_burst, mode on
+============================= ==================================== ==============================
+
+cluster_clear_wait sends a long event on one lane, triggers a second one
+behind it and sends a clear while the second header waits in the cluster
+builder. Every event of the trigger order must arrive, the cut ones with
+fewer records than their headers say. cluster_store_full fills the store
+with closed one-record clusters faster than the lane drains them and fails
+on any split mark. cluster_limits drives a directed pattern that opens
+sixteen clusters and then a seventeenth, and then a record that touches the
+cluster that was closed split, and a second pattern that holds more than 32
+records in open clusters. Both check the split marks at the places that the
+pattern puts them, as well as against the model. If 4 x 4 regions cannot
+hold a pattern, the run moves to a larger build and its name says so.
+cluster_burst is the full-size column burst with the mode on, which passes
+both open limits with every split predicted.
+
+The rate point with the mode on (``make rate-cluster``) has the targets of
+the rate point: at least 99.9% of the hits in triggered crossings read out
+and no trigger dropped.
+
+The cluster builder also has its own testbench in ``dv/unit/cluster``,
+checked against a reference written from the specification. It sends random
+events of records in raster order in both formats, with input gaps, long
+output stalls that fill the store, and clears at random points, one of them
+while a header waits. Its runs are ``cluster.random``, ``cluster.stalls``,
+``cluster.limits``, ``cluster.clear``, ``cluster.plain`` and
+``cluster.upsets``. The last deposits a flip in a list pointer and one in
+the free map, and requires the readout to go on, the following events to be
+exact and the internal error to be counted.
+
 Parameter corners
 ~~~~~~~~~~~~~~~~~
 
@@ -1026,6 +1113,24 @@ Verilator, so the crosses are covergroup bins instead.
    * - Fine-flagged event with records at ``FINE_W`` 1, 4 and 6 (3 bins)
      - ``cg_fine.width.w1``, ``cg_fine.width.w4``, ``cg_fine.width.w6``
      - the ``FINE_W`` 1 and 6 runs, exact_fine_on_4x4
+   * - Record that merges two, three and four open clusters
+     - ``c_cluster_merge_2``, ``c_cluster_merge_3``, ``c_cluster_merge_4``
+     - exact_cluster_on_4x4, exact_cluster_on_96x4, cluster_burst_96x80
+   * - Two records that touch only at a corner
+     - ``c_cluster_corner_touch``
+     - exact_cluster_on_4x4
+   * - Cluster split by the 32-record limit and by the 16-cluster limit
+     - ``c_cluster_split_records``, ``c_cluster_split_clusters``
+     - cluster_limits_4x4, cluster_burst_96x80
+   * - Input held on a full store
+     - ``c_cluster_store_full_hold``
+     - cluster_store_full_1lane_8x4
+   * - Member coded with the escape position
+     - ``c_cluster_escape_position``
+     - exact_cluster_on_4x4, cluster_limits_4x4
+   * - Clear while a header waits in the cluster builder
+     - ``c_cluster_clear_header_wait``
+     - cluster_clear_wait_4x4
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
