@@ -1011,14 +1011,18 @@ record store        64 records in a RAM, member lists, free map, close queue
 
 Records arrive in raster order, so a new record at ``(c, r)`` can only touch
 the record at ``(c, r - 1)`` and those at ``(c - 1, r - 1)``, ``(c - 1, r)``
-and ``(c - 1, r + 1)``. We keep two tables indexed by row, one for column
-``c`` and one for column ``c - 1``, and swap them when the column changes.
-An entry holds the record's top pixel row and right pixel column, seven bits,
-which is all that a later record can touch, and the record's cluster number
-or a closed-split mark. The test against each of the four neighbours is a
-few ANDs of the new record's bottom row or left column with the stored bits
-shifted by one pixel. A column step of more than one empties the previous
-column's table.
+and ``(c - 1, r + 1)``. We keep two tables indexed by row, one per column
+parity, so the current column's table becomes the previous column's when the
+column advances. An entry holds the edge pixels of the record that a later
+record can touch (its top pixel row and its right pixel column) and the
+record's cluster number or a closed-split mark. The test against each of the
+four neighbours is a few ANDs of the new record's facing edge with the
+stored edge, widened by one pixel. A record that is still being joined is
+not in the tables yet, so the next record is compared with it directly.
+
+The unit has two stages. The first looks the new record up in the row
+tables, and the second closes, opens, joins or merges clusters and writes
+the record into the store.
 
 The cluster table has one entry per open cluster: the head and tail of its
 member list, its member count, the column of its newest member, its split
