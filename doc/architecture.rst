@@ -1014,7 +1014,7 @@ the record at ``(c, r - 1)`` and those at ``(c - 1, r - 1)``, ``(c - 1, r)``
 and ``(c - 1, r + 1)``. We keep two tables indexed by row, one per column
 parity, so the current column's table becomes the previous column's when the
 column advances. An entry holds the edge pixels of the record that a later
-record can touch (its top pixel row and its right pixel column) and the
+record can touch (its pixel row 3 and its pixel column 3) and the
 record's cluster number or a closed-split mark. The test against each of the
 four neighbours is a few ANDs of the new record's facing edge with the
 stored edge, widened by one pixel. A record that is still being joined is
