@@ -867,7 +867,7 @@ event but splits nothing.
 For example, the records in column 2, rows 1 and 3, are not neighbours and
 open two clusters. A record in column 3, row 2 that touches both merges them,
 and the cluster sends its members in the order (2, 1), (2, 3), (3, 2). The
-second member is two rows above the first, so its position is the escape
+second member is two rows past the first, so its position is the escape
 ``1 0000010 0000011``, and the third has the position ``0 001``.
 
 A closed cluster leaves whole. Its members leave one after another in list
