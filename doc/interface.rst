@@ -478,9 +478,10 @@ tag and the internal flag.
 Clear
 ~~~~~
 
-A clear empties every region buffer, column FIFO and the event builder. If
-its frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``,
-when STATUS bit 2 is set and the event being sent ends. It ends just before
+A clear empties every region buffer and column FIFO, the event builder and
+the cluster builder (see Cluster building for the headers held there). If its
+frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``, when
+STATUS bit 2 is set and the event being sent ends. It ends just before
 the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
 is the first one after the clear. A crossing counts only if the crossing
 before it has a phase-1 cycle, because the count follows the markers that the
