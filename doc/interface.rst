@@ -729,8 +729,8 @@ nnn   dc   dr
 
 Members of one cluster need not be neighbours in list order, because a merge
 appends one member list to another, so the escape does occur in normal
-operation. A one-record cluster is two bits longer than the same record in
-the record code.
+operation. A one-record cluster is two bits longer than a record in the
+record code with the same address field.
 
 For example, take an event without the fine-time flag whose first cluster has
 two members. The first is the record in column 5, row 2 with pixels 13 and 14
