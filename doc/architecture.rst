@@ -1072,7 +1072,7 @@ layout, and the array is larger than 4,096 bits, it places the PDK's
 ``fakeregfile_64x64`` register files (64 words of 64 bits, one read and one
 write port), ``ceil(WIDTH / 64)`` of them side by side. The store's word is
 158 bits plus ``16 FINE_W`` (222 at the default ``FINE_W`` and 254 at 6), so
-four macros hold it. The macro's library has a single corner, and the
+four macros hold it from ``FINE_W`` 3 up and three below. The macro's library has a single corner, and the
 layout uses it at both WC and BC. The README says so with the timing
 results. The row tables, the cluster table, the pointers and the free map
 are flops.
