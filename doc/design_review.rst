@@ -540,7 +540,8 @@ the requirements and the plan worked a 2 x 2 cluster across the corner of
 four regions, a long cluster down a column, a U-shaped group that merges two
 clusters, clusters in adjacent columns, truncation in raster order and the
 mode taken per event through the plan, and these held. The cases below did
-not. None of the covering runs exists yet.
+not. None of their covering runs has yet been run against the complete
+cluster builder.
 
 .. list-table::
    :header-rows: 1
@@ -561,10 +562,12 @@ not. None of the covering runs exists yet.
        cluster, and they depend on the event's records alone. A store with
        no free entry holds the input. The store has 64 entries, room for the
        open limit and as much again of closed clusters.
-     - top-level ``cluster_store_full_1lane_8x4``, which fills the store with
-       closed clusters on one lane and must show no split, and
+     - top-level ``cluster_store_full_1lane_96x4``, which fills the store
+       with closed clusters on one lane and must show no split, and
        ``cluster_burst_96x80``, the column burst with the mode on past the
-       open limits, every split predicted by the model. Neither has run.
+       open limits, every split predicted by the model. The store holds one
+       event at a time, so the first run needs more than 64 regions. Neither
+       has run.
    * - Event A's clusters are still leaving on one lane when event B's
        header reaches the cluster builder and waits there. A clear then
        emptied the unit, B's header with it, and B, already out of the
@@ -584,10 +587,11 @@ not. None of the covering runs exists yet.
      - When a cluster closes or is absorbed, every row-table entry that names
        it is rewritten in the same cycle, to the surviving cluster or to a
        closed-split mark.
-     - top-level ``cluster_limits_4x4``, with sixteen open clusters and a
-       record that touches the one closed split, and the limits of
-       ``cluster_burst_96x80``. The cluster builder proof that the plan asks
-       for is not written. Not yet run.
+     - top-level ``cluster_limits_4x80``, with sixteen open clusters and a
+       record that touches the one closed split, a record that touches a
+       cluster absorbed by a merge in ``exact_cluster_on_4x4``, and the limits
+       of ``cluster_burst_96x80``. The cluster builder proof that the plan
+       asks for is not written. Not yet run.
    * - An upset in a list pointer makes a cluster's walk loop forever, or an
        upset in the free map leaks an entry for good, and the readout hangs
        until a clear.

@@ -782,51 +782,72 @@ after its trigger is decided. An event whose header was received before the
 write was decoded therefore has the old format, and one whose trigger frame
 was decoded after the write has the new one. In between either format is
 accepted, but the formats of successive data events never go back to an
-earlier write.
+earlier write. Header-only events carry no format bit and are skipped.
+
+The tests are in ``dv/tests/sgr_cluster_tests.svh``, and ``+cluster=1``
+turns the mode on in empty_latency, inject_sweep, rate and column_burst.
 
 ============================= ==================================== ==============================
 Run                           Build                                Test
 ============================= ==================================== ==============================
-exact_cluster_on_4x4          4 x 4, one lane                      exact_hits, boundary clusters,
-                                                                   mode on
-exact_cluster_off_4x4         4 x 4, one lane                      exact_hits, boundary clusters,
-                                                                   mode written off
-exact_cluster_on_96x4         96 x 4 corner                        exact_hits, boundary clusters,
-                                                                   mode on
-exact_cluster_off_96x4        96 x 4 corner                        exact_hits, boundary clusters,
-                                                                   mode written off
+exact_cluster_on_4x4          4 x 4, one lane                      cluster_hits, mode on
+exact_cluster_off_4x4         4 x 4, one lane                      cluster_hits, mode written off
+exact_cluster_on_96x4         96 x 4 corner, depth 4, four lanes,  cluster_hits, mode on
+                              MAX_LATENCY 63, ``FINE_W`` 6
+exact_cluster_off_96x4        as above                             cluster_hits, mode written off
 cluster_switch_4x4            4 x 4, one lane                      cluster_switch
-cluster_clear_wait_4x4        4 x 4, one lane                      clear while a header waits in
-                                                                   the cluster builder
-cluster_store_full_1lane_8x4  8 x 4, one lane                      far-apart one-record clusters
-                                                                   that fill the store, no split
-cluster_limits_4x4            4 x 4, one lane                      16 open clusters and more than
-                                                                   32 open records
+cluster_switch_8x4_2lanes     8 x 4, two lanes                     cluster_switch
+cluster_clear_wait_4x4        4 x 4, one lane                      cluster_clear_wait
+cluster_store_full_1lane_96x4 96 x 4 corner, depth 16, one lane,   cluster_store_full
+                              MAX_LATENCY 511, ``FINE_W`` 1
+cluster_limits_4x80           4 x 80 corner, depth 16, four lanes, cluster_limits
+                              MAX_LATENCY 63, ``FINE_W`` 1
 empty_latency_cluster_4x4     4 x 4, one lane                      empty_latency, mode on
 inject_sweep_cluster_4x4      4 x 4, one lane                      inject_sweep, mode on
-cluster_truncation_48x40      48 x 40 rate point                   truncation, mode on
+cluster_truncation_48x40      48 x 40 rate point                   cluster_truncation
 rate_48x40_cluster            48 x 40 rate point                   rate, mode on
 empty_latency_cluster_96x80   96 x 80 full size                    empty_latency, mode on
 cluster_burst_96x80           96 x 80 full size                    column_burst, mode on
 ============================= ==================================== ==============================
 
-cluster_clear_wait sends a long event on one lane, triggers a second one
-behind it and sends a clear while the second header waits in the cluster
-builder. Every event of the trigger order must arrive, the cut ones with
-fewer records than their headers say. cluster_store_full fills the store
-with closed one-record clusters faster than the lane drains them and fails
-on any split mark. cluster_limits drives a directed pattern that opens
-sixteen clusters and then a seventeenth, and then a record that touches the
-cluster that was closed split, and a second pattern that holds more than 32
-records in open clusters. Both check the split marks at the places that the
-pattern puts them, as well as against the model. If 4 x 4 regions cannot
-hold a pattern, the run moves to a larger build and its name says so.
+cluster_hits drives random shapes across region boundaries after a set of
+directed patterns: a record that merges two, three and four clusters, the
+last through its own corner and edge pixels so that a member needs the
+escape, and a record that touches a cluster absorbed by a merge.
+cluster_clear_wait sends an event with every pixel fired on one lane and a
+second event behind it, and sends the clear once the second header waits in
+the cluster builder, at a different delay in each round. Every event of the
+trigger order must arrive, the cut ones with fewer records than their
+headers say, and the traffic after the clears must come out exactly.
+
+The record store holds the records of one event at a time, because a header
+waits for the clusters of the event before it, so only an event of more than
+64 records fills it. cluster_store_full therefore runs at 96 x 4. It sends
+events of far-apart one-record clusters on one lane, so that closed clusters
+fill the store and hold its input, with two-region clusters arriving while
+the store is full, and fails on any split mark. Sixteen open clusters need
+more rows than eight, so cluster_limits runs at 4 x 80. It drives three
+directed patterns and then random shapes, and checks the split marks at the
+places that each pattern puts them as well as against the model:
+
+* sixteen one-record clusters in column 0, then a record in column 1 that
+  touches none of them, which closes the oldest split, and a record that
+  touches only that closed cluster through a corner, which must open a new
+  cluster marked split rather than join a cluster that took the old number;
+* a line of pixels through 34 regions of one column, whose 33rd record finds
+  32 open records, so the first 32 leave split and the last two form a new
+  cluster, also split;
+* one-record clusters in 20 rows of two columns, where each record from the
+  seventeenth on closes the oldest open cluster split.
+
+cluster_truncation sends one event with records in 1,100 regions and the
+mode on, and exactly the first 1,024 regions in raster order must arrive.
 cluster_burst is the full-size column burst with the mode on, which passes
 both open limits with every split predicted.
 
-The rate point with the mode on (``make rate-cluster``) has the targets of
-the rate point: at least 99.9% of the hits in triggered crossings read out
-and no trigger dropped.
+The rate point with the mode on (``make rate-cluster``, outside CI) has the
+targets of the rate point: at least 99.9% of the hits in triggered crossings
+read out and no trigger dropped.
 
 The cluster builder also has its own testbench in ``dv/unit/cluster``,
 checked against a reference written from the specification. It sends random
@@ -1023,7 +1044,12 @@ need a hit take the conversions that made one from the hit list of the
 front-end model, so a conversion of a masked pixel or a second conversion in
 a crossing does not count. ``sgr_cover_buffer`` is bound into every
 ``sgr_region_buffer`` and counts matched entries from its ports, and is bound
-only in instrumented builds (``SGR_COVERAGE``). Cover
+only in instrumented builds (``SGR_COVERAGE``). ``sgr_cover_cluster`` is
+placed in ``tb_top`` (``u_cover_cluster``) and watches the item ports of the
+cluster builder (see Observation points), except in a netlist build, which
+has no such ports. It follows the cluster rules of the specification up to
+the first limit of each event, which is as far as the touch graph alone
+decides them. Cover
 properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
@@ -1115,26 +1141,26 @@ Verilator, so the crosses are covergroup bins instead.
      - the ``FINE_W`` 1 and 6 runs, exact_fine_on_4x4
    * - Record that merges two, three and four open clusters
      - ``c_cluster_merge_2``, ``c_cluster_merge_3``, ``c_cluster_merge_4``
-     - exact_cluster_on_4x4, exact_cluster_on_96x4, cluster_burst_96x80
+     - exact_cluster_on_4x4
    * - Two records that touch only at a corner
      - ``c_cluster_corner_touch``
-     - exact_cluster_on_4x4
+     - exact_cluster_on_4x4, cluster_limits_4x80
    * - Cluster split by the 32-record limit and by the 16-cluster limit
      - ``c_cluster_split_records``, ``c_cluster_split_clusters``
-     - cluster_limits_4x4, cluster_burst_96x80
+     - cluster_limits_4x80
    * - Input held on a full store
      - ``c_cluster_store_full_hold``
-     - cluster_store_full_1lane_8x4
+     - cluster_store_full_1lane_96x4
    * - Member coded with the escape position
      - ``c_cluster_escape_position``
-     - exact_cluster_on_4x4, cluster_limits_4x4
+     - exact_cluster_on_4x4
    * - Clear while a header waits in the cluster builder
      - ``c_cluster_clear_header_wait``
      - cluster_clear_wait_4x4
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
-``dv/coverage/cover_points`` lists all 113 points, 69 covergroup bins and 44
+``dv/coverage/cover_points`` lists all 122 points, 69 covergroup bins and 53
 properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:
