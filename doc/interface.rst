@@ -1011,6 +1011,13 @@ framer. That second point is internal: it is the cycle in which
 ``u_framer.i_word.control`` is set, in the instance ``u_framer`` of
 ``sgr_top``.
 
+The cluster builder is the instance ``u_cluster`` of ``sgr_top``. Tests
+may watch its input items (``i_item_valid``, ``o_item_ready``, ``i_item``),
+its output items (``o_item_valid``, ``i_item_ready``, ``o_item``,
+``o_item_mark``) and its clear input (``i_clear``) to see a header that
+waits in the unit or an input held on a full store. An item passes a
+valid/ready port in every cycle in which both are high.
+
 Error handling
 --------------
 
