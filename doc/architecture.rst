@@ -1022,18 +1022,23 @@ not in the tables yet, so the next record is compared with it directly.
 
 The unit has two stages. The first looks the new record up in the row
 tables, and the second closes, opens, joins or merges clusters and writes
-the record into the store.
+the record into the store. Header and end items wait in the second stage
+until every cluster of their event has left, and then go to the three-entry
+output FIFO, which the walk's records also enter.
 
-The cluster table has one entry per open cluster: the head and tail of its
-member list, its member count, the column of its newest member, its split
-mark and its age, which orders the clusters by their first member. A record
-that touches no open cluster takes a free entry. One that touches one
-cluster is appended at its tail. One that touches two to four clusters
-merges them into the oldest: each absorbed list is linked after the tail of
-the list before it in age order, the record goes last, and the counts and
-split marks are combined. A merge writes one next pointer per joined list.
-The pointers are flops, so a merge never waits for the RAM, but a merge can
-take one cycle more, during which the unit holds its input.
+The cluster table has 18 numbers, 16 for open clusters and two more for
+closed clusters that wait to enter the close queue. A number holds the head
+and tail of its member list, its member count, its split mark and whether
+its newest member is in the column of the last record. Its age is kept as
+the set of clusters whose first member came before its own. A record that
+touches no open cluster takes a free number. One that touches one cluster
+is appended at its tail. One that touches two to four clusters merges them
+into the oldest: the tail of each joined list points to the head of the
+next in age order, the youngest tail to the new record, and the counts and
+split marks are combined. The pointers are flops, so a merge never waits
+for the RAM. A merge takes one cycle more, in which each joined cluster's
+rank and the summed count are prepared, and the unit holds its input
+meanwhile.
 
 Before each record is joined, the cluster table closes every open cluster
 whose newest member lies two or more columns back. It also counts the open
@@ -1056,14 +1061,15 @@ holds the input rather than split a cluster, so only the open limits can
 split, and those depend on the event's records alone. The store holds the
 32 open records and as much again of closed clusters waiting for the lane.
 
-A header waits in the unit until every cluster of the previous event has
-left and then passes after a fixed delay. Since the store is empty at that
-point, we set the free map, the pointers and both tables up again at every
-header, so an upset in them is gone by the next event. A clear empties the
-store, the tables and the cluster table, but every header in the unit still
-goes on to the encoder, so an event that the event builder has already taken
-from the queue cannot vanish. The event being cut ends as it does in the
-event builder and the encoder.
+Since the store is empty when a header passes, we set the free map, the
+pointers and both tables up again at every header, so an upset in them is
+gone by the next event. A clear empties the store, the tables and the
+cluster table, but every header in the unit still goes on to the encoder, so
+an event that the event builder has already taken from the queue cannot
+vanish. After a clear the unit drops every item but a header until the next
+header, because records of the cut event can still be on their way from the
+event builder. The cut event then ends as it does in the event builder and
+the encoder, with no end item.
 
 The record store is the block's first memory. ``sgr_ram_1r1w`` has a write
 port and a read port with data one cycle after the read enable, and is a
