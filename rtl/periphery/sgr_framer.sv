@@ -224,7 +224,9 @@ module sgr_framer
 
   // CTRL fields of the encoder, injection and self-trigger
   logic unused_ctrl;
-  assign unused_ctrl = ^{i_ctrl.reserved, i_ctrl.fine_enable, i_ctrl.selftrig_enable, i_ctrl.autotrig_enable};
+  assign unused_ctrl = ^{
+    i_ctrl.reserved, i_ctrl.cluster_enable, i_ctrl.fine_enable, i_ctrl.selftrig_enable, i_ctrl.autotrig_enable
+  };
 
   // Assertions
 `ifndef SYNTHESIS
