@@ -219,7 +219,9 @@ bounds to the received stream:
   filled. A frame received in cycle ``r`` on lane ``l`` was filled in cycle
   ``r - 15 + l``, as for replies.
 * When a header is taken, the frame of the word 12 words before the word in
-  which the item 12 places ahead starts was already filled.
+  which the item ``12 + K`` places ahead starts was already filled. Items
+  are counted in the order in which they reach the encoder, and ``K`` is the
+  bound that the specification gives for the cluster builder.
 * The takes come in event order, each after its event's decision cycle.
 
 The lane receiver logs every header and data word with its receive cycle and
@@ -261,6 +263,19 @@ unless the event may be cut by a clear. A truncated event must count exactly
 1,024 records and carry 1,024 distinct records of its crossing, any of them,
 and the truncated flag is required when more than 1,024 records must be
 stored.
+
+Every event with records must start with the format bit that the model
+allows for it (see Cluster building below). In a cluster-format event the
+records are checked as above, and the clusters are checked as well. The
+model builds them from the event's records with the rules of the
+specification, and the scoreboard matches each received cluster to an
+expected one by its first member's region, because the order of the clusters
+in an event is free. Within a cluster the members, their order and the split
+mark must be exact, and every member must be a record of the event. When a
+record of the event may be missing, the model builds the clusters from the
+records received instead, so the grouping is still checked exactly. A
+truncated cluster-format event must carry exactly the first 1,024 records of
+its crossing in raster order.
 
 Register replies are compared in read order, by address and value (exact, or
 within the model's range for counters), less the reads that the model drops
@@ -751,6 +766,99 @@ would have zero width and stop the build with errors of their own, so the
 matrix, column, hit encoder and testbench take those widths from ``FINE_W``
 with a floor of one bit. The build then stops on the range errors alone.
 
+Cluster building
+~~~~~~~~~~~~~~~~
+
+The front-end BFM places clusters at any pixel position, so that they cross
+region boundaries: 2 x 2 and 3 x 3 blocks of pixels, lines of up to eight
+pixels along a column and along a row, and pairs of pixels that meet only at
+a corner of four regions. The lane receiver decodes each event by its format
+bit. CTRL bit 6 is written through the command BFM like any other register.
+
+``cluster_switch`` checks the formats of successive events in the same way
+as fine_switch does the fine-time flag. A bit 6 write reaches the event
+builder two cycles after its decode, and an event is taken from the queue
+after its trigger is decided. An event whose header was received before the
+write was decoded therefore has the old format, and one whose trigger frame
+was decoded after the write has the new one. In between either format is
+accepted, but the formats of successive data events never go back to an
+earlier write. Header-only events carry no format bit and are skipped.
+
+The tests are in ``dv/tests/sgr_cluster_tests.svh``, and ``+cluster=1``
+turns the mode on in empty_latency, inject_sweep, rate and column_burst.
+
+============================= ==================================== ==============================
+Run                           Build                                Test
+============================= ==================================== ==============================
+exact_cluster_on_4x4          4 x 4, one lane                      cluster_hits, mode on
+exact_cluster_off_4x4         4 x 4, one lane                      cluster_hits, mode written off
+exact_cluster_on_96x4         96 x 4 corner, depth 4, four lanes,  cluster_hits, mode on
+                              MAX_LATENCY 63, ``FINE_W`` 6
+exact_cluster_off_96x4        as above                             cluster_hits, mode written off
+cluster_switch_4x4            4 x 4, one lane                      cluster_switch
+cluster_switch_8x4_2lanes     8 x 4, two lanes                     cluster_switch
+cluster_clear_wait_4x4        4 x 4, one lane                      cluster_clear_wait
+cluster_store_full_1lane_96x4 96 x 4 corner, depth 16, one lane,   cluster_store_full
+                              MAX_LATENCY 511, ``FINE_W`` 1
+cluster_limits_4x80           4 x 80 corner, depth 16, four lanes, cluster_limits
+                              MAX_LATENCY 63, ``FINE_W`` 1
+empty_latency_cluster_4x4     4 x 4, one lane                      empty_latency, mode on
+inject_sweep_cluster_4x4      4 x 4, one lane                      inject_sweep, mode on
+cluster_truncation_48x40      48 x 40 rate point                   cluster_truncation
+rate_48x40_cluster            48 x 40 rate point                   rate, mode on
+empty_latency_cluster_96x80   96 x 80 full size                    empty_latency, mode on
+cluster_burst_96x80           96 x 80 full size                    column_burst, mode on
+============================= ==================================== ==============================
+
+cluster_hits drives random shapes across region boundaries after a set of
+directed patterns: a record that merges two, three and four clusters, the
+last through its own corner and edge pixels so that a member needs the
+escape, and a record that touches a cluster absorbed by a merge.
+cluster_clear_wait sends an event with every pixel fired on one lane and a
+second event behind it, and sends the clear once the second header waits in
+the cluster builder, at a different delay in each round. Every event of the
+trigger order must arrive, the cut ones with fewer records than their
+headers say, and the traffic after the clears must come out exactly.
+
+The record store holds the records of one event at a time, because a header
+waits for the clusters of the event before it, so only an event of more than
+64 records fills it. cluster_store_full therefore runs at 96 x 4. It sends
+events of far-apart one-record clusters on one lane, so that closed clusters
+fill the store and hold its input, with two-region clusters arriving while
+the store is full, and fails on any split mark. Sixteen open clusters need
+more rows than eight, so cluster_limits runs at 4 x 80. It drives three
+directed patterns and then random shapes, and checks the split marks at the
+places that each pattern puts them as well as against the model:
+
+* sixteen one-record clusters in column 0, then a record in column 1 that
+  touches none of them, which closes the oldest split, and a record that
+  touches only that closed cluster through a corner, which must open a new
+  cluster marked split rather than join a cluster that took the old number;
+* a line of pixels through 34 regions of one column, whose 33rd record finds
+  32 open records, so the first 32 leave split and the last two form a new
+  cluster, also split;
+* one-record clusters in 20 rows of two columns, where each record from the
+  seventeenth on closes the oldest open cluster split.
+
+cluster_truncation sends one event with records in 1,100 regions and the
+mode on, and exactly the first 1,024 regions in raster order must arrive.
+cluster_burst is the full-size column burst with the mode on, which passes
+both open limits with every split predicted.
+
+The rate point with the mode on (``make rate-cluster``, outside CI) has the
+targets of the rate point: at least 99.9% of the hits in triggered crossings
+read out and no trigger dropped.
+
+The cluster builder also has its own testbench in ``dv/unit/cluster``,
+checked against a reference written from the specification. It sends random
+events of records in raster order in both formats, with input gaps, long
+output stalls that fill the store, and clears at random points, one of them
+while a header waits. Its runs are ``cluster.random``, ``cluster.stalls``,
+``cluster.limits``, ``cluster.clear``, ``cluster.plain`` and
+``cluster.upsets``. The last deposits a flip in a list pointer and one in
+the free map, and requires the readout to go on, the following events to be
+exact and the internal error to be counted.
+
 Parameter corners
 ~~~~~~~~~~~~~~~~~
 
@@ -936,7 +1044,12 @@ need a hit take the conversions that made one from the hit list of the
 front-end model, so a conversion of a masked pixel or a second conversion in
 a crossing does not count. ``sgr_cover_buffer`` is bound into every
 ``sgr_region_buffer`` and counts matched entries from its ports, and is bound
-only in instrumented builds (``SGR_COVERAGE``). Cover
+only in instrumented builds (``SGR_COVERAGE``). ``sgr_cover_cluster`` is
+placed in ``tb_top`` (``u_cover_cluster``) and watches the item ports of the
+cluster builder (see Observation points), except in a netlist build, which
+has no such ports. It follows the cluster rules of the specification up to
+the first limit of each event, which is as far as the touch graph alone
+decides them. Cover
 properties in one module each give one point, while the
 generate-loop copies of a property would be merged into one point by
 Verilator, so the crosses are covergroup bins instead.
@@ -1026,10 +1139,28 @@ Verilator, so the crosses are covergroup bins instead.
    * - Fine-flagged event with records at ``FINE_W`` 1, 4 and 6 (3 bins)
      - ``cg_fine.width.w1``, ``cg_fine.width.w4``, ``cg_fine.width.w6``
      - the ``FINE_W`` 1 and 6 runs, exact_fine_on_4x4
+   * - Record that merges two, three and four open clusters
+     - ``c_cluster_merge_2``, ``c_cluster_merge_3``, ``c_cluster_merge_4``
+     - exact_cluster_on_4x4
+   * - Two records that touch only at a corner
+     - ``c_cluster_corner_touch``
+     - exact_cluster_on_4x4, cluster_limits_4x80
+   * - Cluster split by the 32-record limit and by the 16-cluster limit
+     - ``c_cluster_split_records``, ``c_cluster_split_clusters``
+     - cluster_limits_4x80
+   * - Input held on a full store
+     - ``c_cluster_store_full_hold``
+     - cluster_store_full_1lane_96x4
+   * - Member coded with the escape position
+     - ``c_cluster_escape_position``
+     - exact_cluster_on_4x4
+   * - Clear while a header waits in the cluster builder
+     - ``c_cluster_clear_header_wait``
+     - cluster_clear_wait_4x4
 
 In the coverage data each property carries the instance in front of its name
 (``u_cover.c_four_triggers``, ``u_cover_buffer.c_full_of_matched_overflow``).
-``dv/coverage/cover_points`` lists all 113 points, 69 covergroup bins and 44
+``dv/coverage/cover_points`` lists all 122 points, 69 covergroup bins and 53
 properties, each with the test that hits it.
 
 Seven tests exist to close coverage holes, in ``dv/tests/sgr_cover_tests.svh``:
