@@ -39,6 +39,22 @@ module sgr_cluster_builder
 
   typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
 
+  // Clear start. The unit is emptied in the first cycle of a clear and runs
+  // on while it lasts, because the event builder keeps sending header-only
+  // events then.
+  logic clear_d_r;
+  logic flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_d_r <= 1'b0;
+    end else begin
+      clear_d_r <= i_clear;
+    end
+  end
+
+  assign flush = i_clear && !clear_d_r;
+
   // Input. After a clear every item but a header is dropped until the next
   // header, because the records of a cut event can still be on their way.
   logic discard_r;
@@ -48,7 +64,7 @@ module sgr_cluster_builder
   logic transfer;
   logic s1_valid_r;
 
-  assign drop = (i_clear || discard_r) && (i_item.kind != ENC_HEADER);
+  assign drop = (flush || discard_r) && (i_item.kind != ENC_HEADER);
   assign o_item_ready = i_rst_n && (drop || !s1_valid_r || transfer);
   assign take = i_item_valid && o_item_ready;
   assign s1_load = take && !drop;
@@ -58,7 +74,7 @@ module sgr_cluster_builder
       discard_r <= 1'b0;
     end else if (take && i_item.kind == ENC_HEADER) begin
       discard_r <= 1'b0;
-    end else if (i_clear) begin
+    end else if (flush) begin
       discard_r <= 1'b1;
     end
   end
@@ -72,7 +88,7 @@ module sgr_cluster_builder
       s1_valid_r <= 1'b0;
     end else if (s1_load) begin
       s1_valid_r <= 1'b1;
-    end else if (transfer || (i_clear && s1_item_r.kind != ENC_HEADER)) begin
+    end else if (transfer || (flush && s1_item_r.kind != ENC_HEADER)) begin
       s1_valid_r <= 1'b0;
     end
   end
@@ -148,24 +164,24 @@ module sgr_cluster_builder
 
   assign out_room = (32'(out_level) + 32'(store_read_valid)) < OUT_DEPTH;
   assign drained = table_empty && store_idle;
-  assign close_all = !i_clear && s2_valid_r && !s2_record;
+  assign close_all = !flush && s2_valid_r && !s2_record;
   assign control_push = close_all && drained && out_room;
   assign header_push = control_push && (s2_item_r.kind == ENC_HEADER);
-  assign prepare = !i_clear && pending_valid && s2_multi_r && !s2_prepared_r;
-  assign apply_cluster = !i_clear && pending_valid && (!s2_multi_r || s2_prepared_r) && !store_full;
-  assign apply_plain = !i_clear && s2_valid_r && s2_record && !mode_r && !store_full &&
+  assign prepare = !flush && pending_valid && s2_multi_r && !s2_prepared_r;
+  assign apply_cluster = !flush && pending_valid && (!s2_multi_r || s2_prepared_r) && !store_full;
+  assign apply_plain = !flush && s2_valid_r && s2_record && !mode_r && !store_full &&
       !table_close_valid && store_close_ready;
   assign record_write = apply_cluster || apply_plain;
   assign s2_done = control_push || record_write;
-  assign transfer = !i_clear && s1_valid_r && (!s2_valid_r || s2_done);
-  assign reset_tables = i_clear || header_push;
+  assign transfer = !flush && s1_valid_r && (!s2_valid_r || s2_done);
+  assign reset_tables = flush || header_push;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else if (transfer) begin
       s2_valid_r <= 1'b1;
-    end else if (s2_done || (i_clear && s2_item_r.kind != ENC_HEADER)) begin
+    end else if (s2_done || (flush && s2_item_r.kind != ENC_HEADER)) begin
       s2_valid_r <= 1'b0;
     end
   end
@@ -184,7 +200,7 @@ module sgr_cluster_builder
   // The next record read the tables before this one's update, which the
   // cluster table corrects for while the flag is set
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || flush) begin
       s2_prepared_r <= 1'b0;
       fresh_r <= 1'b0;
     end else if (transfer) begin
@@ -328,7 +344,7 @@ module sgr_cluster_builder
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_reset      (header_push),
-      .i_flush      (i_clear),
+      .i_flush      (flush),
       .o_full       (store_full),
       .o_entry      (entry),
       .i_write      (record_write),

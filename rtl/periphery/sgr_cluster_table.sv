@@ -69,7 +69,7 @@ module sgr_cluster_table
 
   // Merge preparation
   logic [MERGE_MAX-1:0][NUMBERS-1:0] rank_r;
-  logic [COUNT_W-1:0] joined_sum_r;
+  logic [COUNT_W-1:0] joined_sum_r;  // over touched clusters
   logic [COUNT_W-1:0] joined_old_sum_r;
   logic [CLUSTERS_W-1:0] joined_count_r;
   logic [CLUSTERS_W-1:0] joined_recent_count_r;
@@ -103,16 +103,18 @@ module sgr_cluster_table
     return total;
   endfunction
 
+  // Balanced adder tree, because a chain of NUMBERS adders is too slow here
   function automatic logic [COUNT_W-1:0] count_sum(input logic [NUMBERS-1:0] mask,
                                                    input logic [NUMBERS-1:0][COUNT_W-1:0] counts);
-    logic [COUNT_W-1:0] total;
-    total = '0;
+    logic [2*NUMBERS-1:0][COUNT_W-1:0] node;
+    node = '0;
     for (int j = 0; j < NUMBERS; j++) begin
-      if (mask[j]) begin
-        total = total + counts[j];
-      end
+      node[NUMBERS+j] = mask[j] ? counts[j] : '0;
     end
-    return total;
+    for (int j = NUMBERS - 1; j > 0; j--) begin
+      node[j] = node[2*j] + node[2*j+1];
+    end
+    return node[1];
   endfunction
 
   // Touched clusters, corrected for the previous record's update
@@ -208,6 +210,9 @@ module sgr_cluster_table
   logic [COUNT_W-1:0] joined_old_sum;
   logic [CLUSTERS_W-1:0] joined_count;
   logic [CLUSTERS_W-1:0] joined_recent_count;
+  logic victim_touched;
+
+  assign victim_touched = (touch & victim) != '0;
 
   assign free = ~open_r & ~closed_r;
   assign new_onehot = free & ~(free - 1'b1);
@@ -228,10 +233,10 @@ module sgr_cluster_table
 
   always_comb begin
     if (i_prepared) begin
-      joined_sum = joined_sum_r;
-      joined_old_sum = joined_old_sum_r;
-      joined_count = joined_count_r;
-      joined_recent_count = joined_recent_count_r;
+      joined_sum = joined_sum_r - (victim_touched ? victim_count : '0);
+      joined_old_sum = joined_old_sum_r - ((victim_touched && !victim_recent) ? victim_count : '0);
+      joined_count = joined_count_r - CLUSTERS_W'(victim_touched);
+      joined_recent_count = joined_recent_count_r - CLUSTERS_W'(victim_touched && victim_recent);
     end else begin
       joined_sum = single_count;
       joined_old_sum = single_recent ? '0 : single_count;
@@ -277,7 +282,9 @@ module sgr_cluster_table
   end
 
   // Merge preparation: each joined cluster's rank is the number of joined
-  // clusters older than it
+  // clusters older than it. The sums are taken over every touched cluster,
+  // and the update stage takes a cluster closed at the limit off them,
+  // because the limit decision is too late in the cycle for the adders.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rank_r <= '0;
@@ -291,10 +298,10 @@ module sgr_cluster_table
           rank_r[q][j] <= joined[j] && ones(older_r[j] & joined) == CLUSTERS_W'(q);
         end
       end
-      joined_sum_r <= count_sum(joined, count_r);
-      joined_old_sum_r <= count_sum(joined & ~remaining_recent, count_r);
-      joined_count_r <= ones(joined);
-      joined_recent_count_r <= ones(joined & remaining_recent);
+      joined_sum_r <= count_sum(touch, count_r);
+      joined_old_sum_r <= count_sum(touch & ~remaining_recent, count_r);
+      joined_count_r <= ones(touch);
+      joined_recent_count_r <= ones(touch & remaining_recent);
     end
   end
 
