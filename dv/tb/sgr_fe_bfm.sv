@@ -270,6 +270,44 @@ module sgr_fe_bfm
     for (int p = 0; p < 16; p++) if (hitmap[p]) drive_pulse(col, row, p, crossing, phase[p], length[p]);
   endtask
 
+  // Pixel clusters at any position of the matrix, in pixel coordinates
+  // (x = 4 col + p mod 4, y = 4 row + p div 4), so that they can cross region
+  // boundaries. Pixels that fall outside the matrix are left out.
+  localparam int unsigned SHAPE_PIXELS = 9;
+
+  task automatic drive_pixel(int x, int y, longint crossing, int unsigned phase, int unsigned length);
+    /*verilator no_inline_task*/
+    if (x < 0 || y < 0 || x >= int'(REGION_COLS * 4) || y >= int'(REGION_ROWS * 4)) return;
+    drive_pulse(x / 4, y / 4, 4 * (y % 4) + x % 4, crossing, phase, length);
+  endtask
+
+  // A block of width x height pixels from (x, y), at most SHAPE_PIXELS of
+  // them. Pixel k of the block is (x + k mod width, y + k div width) and has
+  // its own phase and pulse length. A 2 x 2 or 3 x 3 block, or a line of up
+  // to eight pixels along a row (height 1) or a column (width 1).
+  task automatic drive_block(int x, int y, int unsigned width, int unsigned height, longint crossing,
+                             int unsigned phase[SHAPE_PIXELS], int unsigned length[SHAPE_PIXELS]);
+    /*verilator no_inline_task*/
+    if (width == 0 || height == 0 || width * height > SHAPE_PIXELS)
+      $fatal(1, "fe_bfm: block of %0d x %0d pixels, at most %0d", width, height, SHAPE_PIXELS);
+    for (int unsigned k = 0; k < width * height; k++)
+      drive_pixel(x + int'(k % width), y + int'(k / width), crossing, phase[k], length[k]);
+  endtask
+
+  // Two pixels that meet only at the corner of four regions: the corner pixel
+  // of region (col, row) and the diagonal one of region (col + 1, row + 1),
+  // or with up set of region (col + 1, row - 1)
+  task automatic drive_corner_pair(int unsigned col, int unsigned row, bit up, longint crossing,
+                                   int unsigned phase[2], int unsigned length[2]);
+    /*verilator no_inline_task*/
+    int x = 4 * int'(col) + 3;
+    int y = up ? 4 * int'(row) : 4 * int'(row) + 3;
+    if (col + 1 >= REGION_COLS || (up ? row == 0 : row + 1 >= REGION_ROWS))
+      $fatal(1, "fe_bfm: corner pair at region (%0d,%0d) up %0d leaves the matrix", col, row, up);
+    drive_pixel(x, y, crossing, phase[0], length[0]);
+    drive_pixel(x + 1, up ? y - 1 : y + 1, crossing, phase[1], length[1]);
+  endtask
+
   task automatic clear_hits();
     hits.delete();
   endtask
