@@ -523,3 +523,291 @@ bind sgr_region_buffer sgr_cover_buffer #(
   .i_overflow(o_overflow)
 );
 `endif
+
+// Cluster-building points, watched at the ports of sgr_cluster_builder. The
+// input side follows the cluster rules of the specification up to the first
+// limit of each cluster-format event, which is as far as the touch graph
+// alone decides them: until then the open clusters are exactly the connected
+// groups of earlier records whose newest member lies in column c - 1 or later.
+module sgr_cover_cluster
+  import sgr_pkg::*;
+(
+  input logic          i_clk,
+  input logic          i_rst_n,
+  input logic          i_clear,
+  input logic          i_in_valid,
+  input logic          i_in_ready,
+  input enc_item_t     i_in_item,
+  input logic          i_out_valid,
+  input logic          i_out_ready,
+  input enc_item_t     i_out_item,
+  input cluster_mark_t i_out_mark
+);
+
+  localparam int unsigned OPEN_RECORDS_LIMIT = 32;
+  localparam int unsigned OPEN_CLUSTERS_LIMIT = 16;
+  localparam int unsigned STORE_RECORDS = 64;
+  localparam int ROW_KEY = 128;
+
+  // Records and headers between the input and output ports, per event in
+  // the unit. A header waits when an earlier event still has records inside.
+  int records_inside = 0;
+  int records_peak = 0;
+  bit event_header_out[$];
+  int event_records[$];
+  bit header_waiting = 1'b0;
+  int unsigned full_holds = 0;
+  int unsigned clears_with_waiting_header = 0;
+  logic clear_r = 1'b0;
+
+  // Counts of what the input side saw, for the tests' reports
+  int unsigned merges[5] = '{default: 0};
+  int unsigned corner_touches = 0;
+  int unsigned record_limit_splits = 0;
+  int unsigned cluster_limit_splits = 0;
+  int unsigned escapes = 0;
+
+  logic merge_2_r = 1'b0;
+  logic merge_3_r = 1'b0;
+  logic merge_4_r = 1'b0;
+  logic corner_touch_r = 1'b0;
+  logic record_limit_r = 1'b0;
+  logic cluster_limit_r = 1'b0;
+  logic full_hold_r = 1'b0;
+  logic escape_r = 1'b0;
+  logic clear_waiting_r = 1'b0;
+
+  // Touch groups of the current input event
+  bit tracking = 1'b0;
+  int at_position[int];
+  int columns[$];
+  int rows[$];
+  bit [REGION_PIXELS-1:0] hitmaps[$];
+  int parent[$];
+  int group_size[$];
+  int newest_col[$];
+  bit roots[int];
+
+  // Previous member at the output
+  bit out_cluster = 1'b0;
+  int out_col = 0;
+  int out_row = 0;
+
+  function automatic bit touch(int a, int b);
+    for (int pa = 0; pa < REGION_PIXELS; pa++) begin
+      if (!hitmaps[a][pa]) continue;
+      for (int pb = 0; pb < REGION_PIXELS; pb++) begin
+        int dx;
+        int dy;
+        if (!hitmaps[b][pb]) continue;
+        dx = (4 * columns[a] + pa % 4) - (4 * columns[b] + pb % 4);
+        dy = (4 * rows[a] + pa / 4) - (4 * rows[b] + pb / 4);
+        if (dx >= -1 && dx <= 1 && dy >= -1 && dy <= 1) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int root_of(int index);
+    while (parent[index] != index) index = parent[index];
+    return index;
+  endfunction
+
+  function automatic void start_event(bit cluster);
+    tracking = cluster;
+    at_position.delete();
+    columns.delete();
+    rows.delete();
+    hitmaps.delete();
+    parent.delete();
+    group_size.delete();
+    newest_col.delete();
+    roots.delete();
+  endfunction
+
+  // One record of the input event: the limit checks, then the join
+  function automatic void take_record(col_record_t record, output int merged, output bit corner,
+                                      output bit record_limit, output bit cluster_limit);
+    int index = columns.size();
+    int col = int'(record.col);
+    int row = int'(record.row);
+    int near_col[4] = '{col, col - 1, col - 1, col - 1};
+    int near_row[4] = '{row - 1, row - 1, row, row + 1};
+    bit touched[int];
+    int closed[$];
+    int open_records = 0;
+    int open_clusters = 0;
+    int survivor;
+
+    merged = 0;
+    corner = 1'b0;
+    record_limit = 1'b0;
+    cluster_limit = 1'b0;
+    columns.push_back(col);
+    rows.push_back(row);
+    hitmaps.push_back(record.data.hitmap);
+    parent.push_back(index);
+    group_size.push_back(1);
+    newest_col.push_back(col);
+    at_position[col*ROW_KEY+row] = index;
+
+    for (int k = 0; k < 4; k++) begin
+      int key = near_col[k] * ROW_KEY + near_row[k];
+      if (near_col[k] < 0 || near_row[k] < 0 || !at_position.exists(key)) continue;
+      if (!touch(index, at_position[key])) continue;
+      touched[root_of(at_position[key])] = 1'b1;
+      if (k == 1 || k == 3) corner = 1'b1;
+    end
+
+    foreach (roots[root]) begin
+      if (newest_col[root] >= col - 1) begin
+        open_records += group_size[root];
+        open_clusters++;
+      end else begin
+        closed.push_back(root);
+      end
+    end
+    foreach (closed[n]) roots.delete(closed[n]);
+
+    if (open_records >= int'(OPEN_RECORDS_LIMIT)) begin
+      record_limit = 1'b1;
+      tracking = 1'b0;
+      return;
+    end
+    if (touched.size() == 0 && open_clusters >= int'(OPEN_CLUSTERS_LIMIT)) begin
+      cluster_limit = 1'b1;
+      tracking = 1'b0;
+      return;
+    end
+
+    merged = touched.size();
+    survivor = index;
+    foreach (touched[root]) if (root < survivor) survivor = root;
+    foreach (touched[root]) begin
+      if (root == survivor) continue;
+      parent[root] = survivor;
+      group_size[survivor] += group_size[root];
+      roots.delete(root);
+    end
+    if (survivor != index) begin
+      parent[index] = survivor;
+      group_size[survivor]++;
+      newest_col[survivor] = col;
+    end else begin
+      roots[index] = 1'b1;
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    int merged;
+    bit corner;
+    bit record_limit;
+    bit cluster_limit;
+    bit escape;
+    merged = 0;
+    corner = 1'b0;
+    record_limit = 1'b0;
+    cluster_limit = 1'b0;
+    escape = 1'b0;
+    header_waiting = records_inside > 0 && i_in_valid && !i_in_ready && i_in_item.kind == ENC_HEADER;
+    begin
+      automatic int earlier = 0;
+      foreach (event_records[n]) begin
+        if (!event_header_out[n] && earlier > 0) header_waiting = 1'b1;
+        earlier += event_records[n];
+      end
+    end
+
+    if (!i_rst_n) begin
+      records_inside = 0;
+      event_header_out.delete();
+      event_records.delete();
+      start_event(1'b0);
+      out_cluster = 1'b0;
+      clear_waiting_r <= 1'b0;
+      full_hold_r <= 1'b0;
+    end else begin
+      // CLEAR empties the store, and an event cut by it is not followed further
+      clear_waiting_r <= i_clear && !clear_r && header_waiting;
+      if (i_clear && !clear_r && header_waiting) clears_with_waiting_header++;
+      if (i_clear) begin
+        records_inside = 0;
+        foreach (event_records[n]) event_records[n] = 0;
+        tracking = 1'b0;
+      end
+
+      full_hold_r <= i_in_valid && !i_in_ready && i_in_item.kind == ENC_RECORD
+                     && records_inside >= int'(STORE_RECORDS);
+      if (i_in_valid && !i_in_ready && i_in_item.kind == ENC_RECORD && records_inside >= int'(STORE_RECORDS))
+        full_holds++;
+
+      if (i_in_valid && i_in_ready) begin
+        if (i_in_item.kind == ENC_HEADER) begin
+          event_header_out.push_back(1'b0);
+          event_records.push_back(0);
+          start_event(i_in_item.cluster);
+        end else if (i_in_item.kind == ENC_RECORD && !i_clear) begin
+          records_inside++;
+          if (event_records.size() != 0) event_records[event_records.size()-1]++;
+          if (tracking) take_record(i_in_item.record, merged, corner, record_limit, cluster_limit);
+        end
+      end
+
+      if (i_out_valid && i_out_ready) begin
+        if (i_out_item.kind == ENC_HEADER) begin
+          foreach (event_header_out[n]) begin
+            if (!event_header_out[n]) begin
+              event_header_out[n] = 1'b1;
+              break;
+            end
+          end
+          out_cluster = i_out_item.cluster;
+        end else if (i_out_item.kind == ENC_RECORD) begin
+          automatic int col = int'(i_out_item.record.col);
+          automatic int row = int'(i_out_item.record.row);
+          if (records_inside > 0) records_inside--;
+          foreach (event_records[n]) begin
+            if (event_records[n] > 0) begin
+              event_records[n]--;
+              break;
+            end
+          end
+          escape = out_cluster && !i_out_mark.first && (col - out_col > 1 || out_col - col > 1 ||
+                                                        row - out_row > 1 || out_row - row > 1);
+          out_col = col;
+          out_row = row;
+        end
+      end
+    end
+    while (event_records.size() > 1 && event_header_out[0] && event_records[0] == 0) begin
+      void'(event_header_out.pop_front());
+      void'(event_records.pop_front());
+    end
+    clear_r <= i_clear;
+    if (records_inside > records_peak) records_peak = records_inside;
+
+    if (merged >= 2 && merged <= 4) merges[merged]++;
+    corner_touches += int'(corner);
+    record_limit_splits += int'(record_limit);
+    cluster_limit_splits += int'(cluster_limit);
+    escapes += int'(escape);
+    merge_2_r <= merged == 2;
+    merge_3_r <= merged == 3;
+    merge_4_r <= merged == 4;
+    corner_touch_r <= corner;
+    record_limit_r <= record_limit;
+    cluster_limit_r <= cluster_limit;
+    escape_r <= escape;
+  end
+
+  c_cluster_merge_2: cover property (@(posedge i_clk) merge_2_r);
+  c_cluster_merge_3: cover property (@(posedge i_clk) merge_3_r);
+  c_cluster_merge_4: cover property (@(posedge i_clk) merge_4_r);
+  c_cluster_corner_touch: cover property (@(posedge i_clk) corner_touch_r);
+  c_cluster_split_records: cover property (@(posedge i_clk) record_limit_r);
+  c_cluster_split_clusters: cover property (@(posedge i_clk) cluster_limit_r);
+  c_cluster_store_full_hold: cover property (@(posedge i_clk) full_hold_r);
+  c_cluster_escape_position: cover property (@(posedge i_clk) escape_r);
+  c_cluster_clear_header_wait: cover property (@(posedge i_clk) clear_waiting_r);
+
+endmodule
