@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test test-full rate-fine sweep elab coverage formal mutants symbols synth gate pnr bc-model clean
+.PHONY: all lint lint-full test test-full rate-fine rate-cluster sweep elab coverage formal mutants symbols synth gate pnr bc-model clean
 
 all: lint elab test
 
@@ -108,11 +108,14 @@ elab:
 # ones alone. The parameter corners marked sweep=only in dv/tests/top.runs
 # are left to make sweep.
 # The rate point with fine time on is a measurement without a target and the
-# longest run of the regression, so it runs in make rate-fine instead.
+# longest run of the regression, so it runs in make rate-fine instead. The
+# rate point with cluster building on is as long, and runs in make
+# rate-cluster.
 # make coverage expects data from exactly the runs of make test.
 FULL_RUNS := _96x80$$
 FIGURE_RUNS := top\.rate_48x40_fine$$
-CI_RUNS := --target test '^(?!$(FIGURE_RUNS))'
+CLUSTER_RATE_RUNS := top\.rate_48x40_cluster$$
+CI_RUNS := --target test '^(?!$(FIGURE_RUNS)|$(CLUSTER_RATE_RUNS))'
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(CI_RUNS)
@@ -122,6 +125,9 @@ test-full:
 
 rate-fine:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FIGURE_RUNS)'
+
+rate-cluster:
+	python3 scripts/run_tests.py --jobs $(JOBS) '$(CLUSTER_RATE_RUNS)'
 
 # Every run marked sweep=only or sweep=also in dv/tests/top.runs, the
 # pairwise corners of CI included. The 96 x 80 corners need far more time

@@ -99,7 +99,8 @@ task automatic program_latency(int unsigned value);
 endtask
 
 task automatic set_ctrl(bit autotrig, bit selftrig);
-  ctrl_value = 16'(N_LANES - 1) | (16'(autotrig) << 3) | (16'(selftrig) << 4) | (16'(fine_mode) << 5);
+  ctrl_value = 16'(N_LANES - 1) | (16'(autotrig) << 3) | (16'(selftrig) << 4) | (16'(fine_mode) << 5) |
+      (16'(cluster_mode) << CLUSTER_BIT);
   write_reg(5'h02, ctrl_value);
   settle(50);
 endtask
@@ -391,7 +392,8 @@ task automatic check_injected_code(longint c, int unsigned col, int unsigned row
 endtask
 
 // Every injected pixel in the event of its auto-trigger, with the programmed
-// crossing and phase, and its code when the fine flag is set
+// crossing and phase, its code when the fine flag is set and the format bit
+// of the cluster mode
 task automatic check_injected_events(injection_t fired[$]);
   foreach (fired[n]) begin
     bit found = 1'b0;
@@ -405,6 +407,9 @@ task automatic check_injected_events(injection_t fired[$]);
       if (got.fine != fine_mode)
         fail($sformatf("event of the injection at crossing %0d expected fine flag %0d, seen %0d",
                        fired[n].fire_crossing, fine_mode, got.fine));
+      if (got.format_known && got.clustered != cluster_mode)
+        fail($sformatf("event of the injection at crossing %0d expected format bit %0d, seen %0d",
+                       fired[n].fire_crossing, cluster_mode, got.clustered));
       /*verilator unroll_disable*/
       for (int x = 0; x < REGION_COLS; x++) begin
         /*verilator unroll_disable*/
@@ -449,12 +454,15 @@ task automatic test_inject_sweep();
   int unsigned lengths[4] = '{18, 9, 60, 140};
   int unsigned sweep_latency = 100;
   int unsigned fine = 0;
+  int unsigned cluster = 0;
   void'($value$plusargs("latency=%d", sweep_latency));
   void'($value$plusargs("fine=%d", fine));
-  setup = $sformatf("%s latency %0d fine %0d", setup, sweep_latency, fine);
+  void'($value$plusargs("cluster=%d", cluster));
+  setup = $sformatf("%s latency %0d fine %0d cluster %0d", setup, sweep_latency, fine, cluster);
 
   calib_reset();
   fine_mode = fine != 0;
+  cluster_mode = cluster != 0;
   lock_link();
   program_latency(sweep_latency);
   inject_requests.delete();

@@ -214,18 +214,21 @@ task automatic test_rate();
   longint first_selected;
   longint last_selected;
   int unsigned fine = 0;
+  int unsigned cluster = 0;
   void'($value$plusargs("triggers=%d", triggers));
   void'($value$plusargs("fine=%d", fine));
+  void'($value$plusargs("cluster=%d", cluster));
   void'($value$plusargs("cluster_ppm=%d", cluster_ppm));
   void'($value$plusargs("trigger_khz=%d", trigger_khz));
   void'($value$plusargs("latency=%d", latency));
-  setup = $sformatf("%s latency %0d clusters %0d ppm triggers %0d kHz fine %0d", setup, latency, cluster_ppm,
-                    trigger_khz, fine);
+  setup = $sformatf("%s latency %0d clusters %0d ppm triggers %0d kHz fine %0d cluster building %0d", setup, latency,
+                    cluster_ppm, trigger_khz, fine, cluster);
   rate_selected.delete();
 
   chip_reset();
   lock_link();
   set_latency(latency);
+  if (cluster != 0) set_cluster(1'b1);
   if (fine != 0) set_fine(1'b1);
   read_reg(5'h01);
   u_cmd.wait_idle();
@@ -259,6 +262,7 @@ task automatic test_rate();
 
   check_epoch();
   check_fine_flags(fine != 0);
+  check_cluster_format(cluster != 0);
   check_link_clean();
 
   // With fine time on the lane is near its limit, so the figures are reported without a target
@@ -276,22 +280,34 @@ endtask
 // consecutive crossings, all of them triggered, so the column FIFO and its
 // credits back up behind the builder while it merges every column. Clusters
 // keep arriving in the column, some triggered, and background traffic runs in
-// every region.
+// every region. The burst passes the open-cluster limit of cluster building.
+// With it on (+cluster), the column then rests until the burst's pulses have
+// ended and gets two lines of pixels down its whole length, each one cluster
+// of a record per region, which pass the open-record limit.
+localparam int unsigned LINE_WINDOW = 20;
+
 task automatic test_column_burst();
   int unsigned latency = 100;
   int unsigned burst = BUFFER_DEPTH + 4;
   int unsigned after = 240;
   int unsigned column = $urandom_range(REGION_COLS - 1);
+  int unsigned cluster = 0;
+  int unsigned multi;
+  int unsigned splits;
+  int unsigned largest;
+  int unsigned escapes;
   longint start;
   longint s0;
   longint last;
   void'($value$plusargs("latency=%d", latency));
-  setup = $sformatf("%s latency %0d column %0d", setup, latency, column);
+  void'($value$plusargs("cluster=%d", cluster));
+  setup = $sformatf("%s latency %0d column %0d cluster %0d", setup, latency, column, cluster);
   rate_selected.delete();
 
   chip_reset();
   lock_link();
   set_latency(latency);
+  if (cluster != 0) set_cluster(1'b1);
   start = crossing + 8;
   s0 = start + latency + D_EXP + 12;
   last = s0 + burst + after + latency + 1;
@@ -301,11 +317,15 @@ task automatic test_column_burst();
     begin
       for (longint c = s0; c < s0 + burst + after; c++) begin
         bit in_burst = c < s0 + burst;
+        bit line_window = cluster != 0 && c >= s0 + burst && c < s0 + burst + LINE_WINDOW;
+        bit line = line_window && (c - s0 - burst == LINE_WINDOW - 4 || c - s0 - burst == LINE_WINDOW - 2);
         wait_crossing(c - 3);
-        if (in_burst || (c - s0) % 3 == 0) begin
+        if (line) begin
+          for (int y = 0; y < int'(4 * REGION_ROWS); y++) u_fe.drive_pixel(4 * column + 1, y, c, 0, 9);
+        end else if (!line_window && (in_burst || (c - s0) % 3 == 0)) begin
           for (int unsigned row = 0; row < REGION_ROWS; row++) rate_cluster(column, row, c);
         end
-        if (in_burst || (c - s0) % 9 == 0) trigger(c + latency);
+        if (line || in_burst || (c - s0) % 9 == 0) trigger(c + latency);
       end
     end
   join
@@ -318,6 +338,12 @@ task automatic test_column_burst();
   drain(40000);
   check_epoch();
   check_link_clean();
+  if (cluster != 0) begin
+    check_cluster_format(1'b1);
+    cluster_stats(multi, splits, largest, escapes);
+    if (REGION_ROWS > 2 * CLUSTER_COUNT_LIMIT && splits == 0)
+      fail("the burst passed the open limits, but no split cluster was received");
+  end
 endtask
 
 `SGR_TEST(rate)

@@ -13,6 +13,14 @@ int unsigned epoch_first_inject = 0;
 longint unsigned upset_cycles[$];
 bit check_counter_rotation = 1;
 
+// CTRL bit 6 as the tests last wrote it, kept by every later write of CTRL,
+// and the open limits and store size of cluster building
+localparam int unsigned CLUSTER_BIT = 6;
+localparam int unsigned CLUSTER_RECORD_LIMIT = 32;
+localparam int unsigned CLUSTER_COUNT_LIMIT = 16;
+localparam int unsigned CLUSTER_STORE_RECORDS = 64;
+bit cluster_mode = 1'b0;
+
 sgr_ref_model model = new(REGION_COLS, REGION_ROWS, BUFFER_DEPTH, N_LANES, MAX_LATENCY);
 sgr_scoreboard board;
 sgr_scoreboard board_text = new("", 0);
@@ -257,7 +265,7 @@ endtask
 
 // CTRL bit 5 with the lanes at their reset value
 task automatic set_fine(bit on);
-  write_reg(5'h02, 16'(N_LANES - 1) | (16'(on) << 5));
+  write_reg(5'h02, 16'(N_LANES - 1) | (16'(on) << 5) | (16'(cluster_mode) << CLUSTER_BIT));
   u_cmd.wait_idle();
   tick(100);
 endtask
@@ -312,9 +320,13 @@ task automatic check_late_pulses();
   if (late == 0) fail("no hit has its pulse from the cycle after its own, though edges convert early");
 endtask
 
-// Empty-event latency at every pattern position and nibble phase
+// Empty-event latency at every pattern position and nibble phase, with
+// cluster building on or off (+cluster)
 task automatic test_empty_latency();
   longint unsigned measured[$];
+  int unsigned cluster = 0;
+  void'($value$plusargs("cluster=%d", cluster));
+  setup = $sformatf("%s cluster %0d", setup, cluster);
   for (int unsigned nibble_phase = 0; nibble_phase < 9; nibble_phase++) begin
     u_cmd.set_nibble_phase(nibble_phase);
     chip_reset();
@@ -322,6 +334,7 @@ task automatic test_empty_latency();
 
     // the shortest latency, so that the selected crossings are valid and the events carry data
     set_latency(32);
+    if (cluster != 0) set_cluster(1'b1);
     for (int position = 0; position < 4; position++) begin
       longint t = u_cmd.next_frame_crossing() + 8 + position;
       int unsigned frames_before = u_cmd.log.size();
@@ -363,7 +376,8 @@ task automatic test_empty_latency();
     check_epoch();
   end
   check_link_clean();
-  $display("empty-event latency: %0d cycles at every phase and position", measured[0]);
+  $display("empty-event latency: %0d cycles at every phase and position, cluster building %s", measured[0],
+           (cluster != 0) ? "on" : "off");
 endtask
 
 // Four triggers on consecutive crossings in one frame
