@@ -214,12 +214,13 @@ endtask
 
 // ==== Directed patterns ====
 
-// Merges of four, three and two clusters and two corner-only pairs, one
-// event each. Every pattern needs 4 x 4 regions. For example the first one
-// has single pixels at the corners and edges around region (2,1), which
-// touches all four through its own corner and edge pixels: the members come
-// in the order of the four first members and then (2,1), and the step from
-// (1,2) to (2,0) needs the escape code.
+// Merges of four, three and two clusters, two corner-only pairs and a
+// record that touches a cluster absorbed by a merge, one event each. Every
+// pattern needs 4 x 4 regions. For example the first one has single pixels
+// at the corners and edges around region (2,1), which touches all four
+// through its own corner and edge pixels: the members come in the order of
+// the four first members and then (2,1), and the step from (1,2) to (2,0)
+// needs the escape code.
 task automatic merge_patterns(longint s, int unsigned latency, bit clustered);
   int cols[$];
   int rows[$];
@@ -276,7 +277,30 @@ task automatic merge_patterns(longint s, int unsigned latency, bit clustered);
   cols = '{2, 3};
   rows = '{1, 0};
   expect_cluster(s, 1'b0, cols, rows, clustered);
+
+  // Region (1,1) merges (0,0) and (0,2), which frees a cluster number that
+  // the lone (1,2) may take. Region (1,3) touches only (0,2) and must join
+  // the merged cluster, not (1,2).
+  s += PATTERN_GAP;
+  wait_crossing(s - 3);
+  phase = $urandom_range(8);
+  pattern_pixel(3, 3, s, phase);
+  pattern_pixel(3, 8, s, phase);
+  pattern_pixel(3, 11, s, phase);
+  pattern_pixel(4, 4, s, phase);
+  pattern_pixel(4, 7, s, phase);
+  pattern_pixel(5, 9, s, phase);
+  pattern_pixel(4, 12, s, phase);
+  trigger(s + latency);
+  cols = '{0, 0, 1, 1};
+  rows = '{0, 2, 1, 3};
+  expect_cluster(s, 1'b0, cols, rows, clustered);
+  cols = '{1};
+  rows = '{2};
+  expect_cluster(s, 1'b0, cols, rows, clustered);
 endtask
+
+localparam int unsigned MERGE_PATTERNS = 4;
 
 // Sixteen open one-record clusters in column 0, rows 2 to 17. Region (1,0)
 // touches none of them, so the oldest, (0,2), closes split. Region (1,1)
@@ -361,7 +385,7 @@ task automatic test_cluster_hits();
 
   start = crossing + 8;
   merge_patterns(start, latency, mode != 0);
-  start += 3 * PATTERN_GAP;
+  start += MERGE_PATTERNS * PATTERN_GAP;
   shape_traffic(start, start + crossings, latency, shape_permille, trigger_percent, random_permille);
   wait_crossing(start + crossings + latency + 20);
   read_counters();
