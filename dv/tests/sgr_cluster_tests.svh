@@ -19,6 +19,44 @@ sgr_cover_cluster u_cover_cluster (
   .i_out_item (u_dut.u_cluster.o_item),
   .i_out_mark (u_dut.u_cluster.o_item_mark)
 );
+
+function automatic bit cluster_header_waiting();
+  return u_cover_cluster.header_waiting;
+endfunction
+
+function automatic int unsigned cluster_clears_waiting();
+  return u_cover_cluster.clears_with_waiting_header;
+endfunction
+
+function automatic int unsigned cluster_full_holds();
+  return u_cover_cluster.full_holds;
+endfunction
+
+function automatic int cluster_records_peak();
+  return u_cover_cluster.records_peak;
+endfunction
+`else
+// The flat netlist has no cluster builder ports, so a test that watches them
+// stops there
+function automatic bit cluster_header_waiting();
+  $fatal(1, "FAIL: the netlist has no cluster builder ports to watch");
+  return 1'b0;
+endfunction
+
+function automatic int unsigned cluster_clears_waiting();
+  $fatal(1, "FAIL: the netlist has no cluster builder ports to watch");
+  return 0;
+endfunction
+
+function automatic int unsigned cluster_full_holds();
+  $fatal(1, "FAIL: the netlist has no cluster builder ports to watch");
+  return 0;
+endfunction
+
+function automatic int cluster_records_peak();
+  $fatal(1, "FAIL: the netlist has no cluster builder ports to watch");
+  return 0;
+endfunction
 `endif
 
 // CTRL with the lanes at their reset value and the given fine and cluster bits
@@ -521,7 +559,7 @@ task automatic test_cluster_clear_wait();
   for (int round = 0; round < int'(rounds); round++) begin
     longint t = u_cmd.next_frame_crossing() + latency + 12;
     longint unsigned seen_at;
-    int unsigned clears_before = u_cover_cluster.clears_with_waiting_header;
+    int unsigned clears_before = cluster_clears_waiting();
     t = t - (t - u_cmd.next_frame_crossing()) % 4;
     wait_crossing(t - latency - 3);
     for (int unsigned col = 0; col < REGION_COLS; col++)
@@ -535,7 +573,7 @@ task automatic test_cluster_clear_wait();
 
     // B's header waits while records of A are still inside
     seen_at = cycle;
-    while (!u_cover_cluster.header_waiting) begin
+    while (!cluster_header_waiting()) begin
       tick();
       if (cycle - seen_at > 20000) fail("no header was seen waiting behind a long event in the cluster builder");
     end
@@ -543,7 +581,7 @@ task automatic test_cluster_clear_wait();
     u_cmd.send_clear();
     u_cmd.wait_idle();
     tick(2000);
-    if (u_cover_cluster.clears_with_waiting_header != clears_before) waited++;
+    if (cluster_clears_waiting() != clears_before) waited++;
   end
   $display("cluster_clear_wait: %0d of %0d clears started while a header waited behind records", waited, rounds);
   if (waited == 0) fail("no clear started while a header waited in the cluster builder");
@@ -612,9 +650,9 @@ task automatic test_cluster_store_full();
   check_directed_clusters();
   cluster_stats(multi, splits, largest, escapes);
   $display("cluster_store_full: at most %0d records inside, input held %0d cycles with %0d or more inside",
-           u_cover_cluster.records_peak, u_cover_cluster.full_holds, CLUSTER_STORE_RECORDS);
+           cluster_records_peak(), cluster_full_holds(), CLUSTER_STORE_RECORDS);
   if (splits != 0) fail($sformatf("expected no split cluster with the store full, seen %0d", splits));
-  if (u_cover_cluster.full_holds == 0) fail("the record store never held its input full");
+  if (cluster_full_holds() == 0) fail("the record store never held its input full");
   check_link_clean();
 endtask
 
