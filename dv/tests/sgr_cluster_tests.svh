@@ -540,10 +540,10 @@ endtask
 // CLEAR while a header waits in the cluster builder behind a long event.
 // Event A has every pixel of every region fired, so it takes hundreds of
 // cycles on one lane, and event B of the next crossing has its header wait
-// for A's clusters. A's pulses end within their crossing, so that B's pixels
-// have edges of their own. The clear is sent once B's header is seen waiting, at a
-// different delay each round, and every event of the trigger order must
-// arrive.
+// for A's clusters. A's pulses end within their crossing, so that B's
+// pixels have edges of their own. The clear is sent once B's header is seen
+// waiting, at a different delay each round, and every event of the trigger
+// order must arrive.
 task automatic test_cluster_clear_wait();
   int unsigned latency = 100;
   int unsigned rounds = 6;
