@@ -21,7 +21,7 @@ CONFIGS := $(SMALL) $(RATE) $(FULL)
 # module its full-size parameters. slang and Yosys read every build whole.
 VERILATOR_CONFIGS := $(SMALL)
 
-.PHONY: all lint lint-full test test-full rate-fine rate-cluster sweep elab coverage formal mutants symbols synth gate pnr bc-model clean
+.PHONY: all lint lint-full test test-full rate-fine sweep elab coverage formal mutants symbols synth gate pnr bc-model clean
 
 all: lint elab test
 
@@ -126,6 +126,7 @@ test-full:
 rate-fine:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FIGURE_RUNS)'
 
+.PHONY: rate-cluster
 rate-cluster:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(CLUSTER_RATE_RUNS)'
 
