@@ -376,8 +376,9 @@ task automatic test_empty_latency();
     check_epoch();
   end
   check_link_clean();
-  $display("empty-event latency: %0d cycles at every phase and position, cluster building %s", measured[0],
-           (cluster != 0) ? "on" : "off");
+  if (cluster != 0) $display("empty-event latency: %0d cycles at every phase and position, cluster building on",
+                            measured[0]);
+  else $display("empty-event latency: %0d cycles at every phase and position", measured[0]);
 endtask
 
 // Four triggers on consecutive crossings in one frame
