@@ -210,8 +210,13 @@ task automatic check_directed_clusters();
     same = want.size() == got.size();
     foreach (want[k]) if (same && want[k] != got[k]) same = 1'b0;
     if (!same) begin
-      foreach (want[k]) $display("expected cluster: %s", want[k]);
-      foreach (got[k]) $display("received cluster: %s", got[k]);
+      int unsigned seen[string];
+      foreach (got[k]) seen[got[k]] = seen.exists(got[k]) ? seen[got[k]] + 1 : 1;
+      foreach (want[k]) begin
+        if (seen.exists(want[k]) && seen[want[k]] != 0) seen[want[k]]--;
+        else $display("expected cluster not received: %s", want[k]);
+      end
+      foreach (seen[text]) if (seen[text] != 0) $display("received cluster not expected: %s", text);
       fail($sformatf("event of crossing %0d expected %0d clusters as listed, received %0d", s, want.size(),
                      got.size()));
     end
@@ -603,7 +608,10 @@ endtask
 // the closed clusters fill the record store and hold its input. Two-region
 // clusters across rows 1 and 2 of every eighth column arrive while the store
 // is full, and none of them may be split. The store holds one event at a
-// time, so an event needs more records than the store has entries.
+// time, so an event needs more records than the store has entries. The
+// events are on consecutive crossings, so each takes its own inner pixel of
+// the regions and its own pixel column for the pairs, to find every pixel
+// low.
 task automatic test_cluster_store_full();
   int unsigned latency = 100;
   int unsigned events = 4;
@@ -627,15 +635,18 @@ task automatic test_cluster_store_full();
   for (int n = 0; n < int'(events); n++) begin
     longint s = t - latency + n;
     int unsigned phase = $urandom_range(8);
+    int inner_x = 1 + n % 2;
+    int inner_y = 1 + n / 2;
     wait_crossing(s - 3);
     for (int col = 0; col < int'(REGION_COLS); col++) begin
       bit pair = col % 8 == 3;
-      for (int row = 0; row < int'(REGION_ROWS); row++) pattern_pixel(4 * col + 1, 4 * row + 1, s, phase);
+      for (int row = 0; row < int'(REGION_ROWS); row++)
+        pattern_pixel(4 * col + inner_x, 4 * row + inner_y, s, phase);
       if (pair) begin
         int cols[$] = '{col, col};
         int rows[$] = '{1, 2};
-        pattern_pixel(4 * col + 1, 7, s, phase);
-        pattern_pixel(4 * col + 1, 8, s, phase);
+        pattern_pixel(4 * col + n, 7, s, phase);
+        pattern_pixel(4 * col + n, 8, s, phase);
         expect_cluster(s, 1'b0, cols, rows);
       end
       for (int row = 0; row < int'(REGION_ROWS); row++)
