@@ -131,11 +131,14 @@ elab:
 # ones alone. The parameter corners marked sweep=only in dv/tests/top.runs
 # are left to make sweep.
 # The rate point with fine time on is a measurement without a target and the
-# longest run of the regression, so it runs in make rate-fine instead.
+# longest run of the regression, so it runs in make rate-fine instead. The
+# rate point with cluster building on is as long, and runs in make
+# rate-cluster.
 # make coverage expects data from exactly the runs of make test.
 FULL_RUNS := _96x80$$
 FIGURE_RUNS := top\.rate_48x40_fine$$
-CI_RUNS := --target test '^(?!$(FIGURE_RUNS))'
+CLUSTER_RATE_RUNS := top\.rate_48x40_cluster$$
+CI_RUNS := --target test '^(?!$(FIGURE_RUNS)|$(CLUSTER_RATE_RUNS))'
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(CI_RUNS)
@@ -145,6 +148,10 @@ test-full:
 
 rate-fine:
 	python3 scripts/run_tests.py --jobs $(JOBS) '$(FIGURE_RUNS)'
+
+.PHONY: rate-cluster
+rate-cluster:
+	python3 scripts/run_tests.py --jobs $(JOBS) '$(CLUSTER_RATE_RUNS)'
 
 # Every run marked sweep=only or sweep=also in dv/tests/top.runs, the
 # pairwise corners of CI included. The 96 x 80 corners need far more time
