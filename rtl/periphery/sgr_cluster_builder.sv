@@ -428,6 +428,76 @@ module sgr_cluster_builder
   a_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !s2_valid_r || s2_item_r.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
+
+  // Records held: every used store entry belongs to exactly one cluster,
+  // open, closed, queued or in the walk
+  localparam int unsigned TALLY_W = 16;
+
+  logic [TALLY_W-1:0] used_entries;
+  logic [TALLY_W-1:0] table_records;
+  logic [TALLY_W-1:0] queue_records_r;
+  logic [TALLY_W-1:0] walk_records;
+  logic [TALLY_W-1:0] written_r;
+  logic [TALLY_W-1:0] read_r;
+  logic out_cluster_open_r;
+  logic out_take;
+
+  always_comb begin
+    used_entries = '0;
+    for (int e = 0; e < CLUSTER_STORE_DEPTH; e++) begin
+      used_entries = used_entries + TALLY_W'(u_store.used_r[e]);
+    end
+    table_records = '0;
+    for (int j = 0; j < NUMBERS; j++) begin
+      if (u_table.open_r[j] || u_table.closed_r[j]) begin
+        table_records = table_records + TALLY_W'(u_table.count_r[j]);
+      end
+    end
+    walk_records = u_store.walk_active_r ? TALLY_W'(u_store.walk_left_r) : '0;
+  end
+
+  assign out_take = o_item_valid && i_item_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      queue_records_r <= '0;
+      written_r <= '0;
+      read_r <= '0;
+    end else begin
+      queue_records_r <= queue_records_r
+          + ((close_valid && store_close_ready) ? TALLY_W'(close_count) : '0)
+          - ((u_store.queue_pop) ? TALLY_W'(u_store.queue_count) : '0);
+      if (header_push) begin
+        written_r <= '0;
+        read_r <= '0;
+      end else begin
+        written_r <= written_r + TALLY_W'(record_write);
+        read_r <= read_r + TALLY_W'(u_store.read_enable);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_cluster_open_r <= 1'b0;
+    end else if (out_take && o_item.kind == ENC_RECORD) begin
+      out_cluster_open_r <= !o_item_mark.last;
+    end else if (out_take) begin
+      out_cluster_open_r <= 1'b0;
+    end
+  end
+
+  a_store_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_entries == table_records + queue_records_r + walk_records);
+  a_no_record_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(control_push && s2_item_r.kind == ENC_END) || written_r == read_r);
+  // Output of a cluster is broken only by a clear
+  a_cluster_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !out_take || (out_cluster_open_r ==
+        (o_item.kind == ENC_RECORD && !o_item_mark.first)) || o_item.kind == ENC_HEADER);
 `endif
 
 endmodule
