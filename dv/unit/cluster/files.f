@@ -1,0 +1,5 @@
+rtl/pkg/sgr_pkg.sv
+rtl/common/sgr_fifo.sv
+rtl/common/sgr_ram_1r1w.sv
+rtl/periphery/sgr_cluster_builder.sv
+dv/unit/cluster/tb_cluster.sv
