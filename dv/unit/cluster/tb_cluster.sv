@@ -70,6 +70,7 @@ module tb_cluster
   int unsigned upsets = 0;
   int unsigned directed = 0;
   int unsigned reset_rounds = 0;
+  int unsigned max_items = 0;
   longint unsigned cycle = 0;
   int unsigned failures = 0;
 
@@ -684,6 +685,11 @@ module tb_cluster
   fine_codes_t held_fine;
   bit holding = 1'b0;
   int unsigned reset_cycles = 0;
+  bit header_offered = 1'b0;
+  longint unsigned last_end_cycle = 0;
+  int unsigned wait_delay = 0;
+  int unsigned wait_delay_seen = 0;
+  bit wait_delay_known = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -691,6 +697,8 @@ module tb_cluster
       if (out_valid && reset_cycles > 0) fail("o_item_valid high in reset");
       reset_cycles++;
       holding = 1'b0;
+      header_offered = 1'b0;
+      last_end_cycle = 0;
     end else begin
       reset_cycles = 0;
       // Handshake: an offered item stays until taken, unless a clear empties the unit
@@ -705,6 +713,30 @@ module tb_cluster
       if (internal_error) begin
         error_pulses++;
         if (!upset_open && cycle > upset_window_end) error_pulses_clean++;
+      end
+
+      // A header that waited for the previous event passes a fixed delay after its end item
+      if (out_valid && out_item.kind == ENC_HEADER && !header_offered) begin
+        header_offered = 1'b1;
+        if (pending.size() != 0 && last_end_cycle != 0 && pending[0].header_in_cycle < last_end_cycle
+            && !cleared(
+                pending[0]
+            )) begin
+          int unsigned delay;
+          delay = int'(cycle - last_end_cycle);
+          wait_delay_seen++;
+          if (!wait_delay_known) begin
+            wait_delay = delay;
+            wait_delay_known = 1'b1;
+          end else if (delay != wait_delay)
+            fail($sformatf(
+                 "header %0d cycles after the end item it waited for, before %0d", delay, wait_delay
+                 ));
+        end
+      end
+      if (out_valid && out_ready && out_item.kind == ENC_HEADER) begin
+        header_offered = 1'b0;
+        last_end_cycle = 0;
       end
 
       if (out_valid && out_ready) begin
@@ -741,6 +773,7 @@ module tb_cluster
             if (current == null || current.end_out) fail("end item outside an event");
             else begin
               current.end_out = 1'b1;
+              if (!current.upset && !cleared(current)) last_end_cycle = cycle;
               finalize(current);
               current = null;
             end
@@ -1074,45 +1107,101 @@ module tb_cluster
     return r;
   endfunction
 
-  // Sixteen open clusters, the oldest closed for a seventeenth, then records
-  // next to the closed one and next to clusters absorbed by merges
-  task automatic directed_limits();
-    col_record_t recs[$];
-    // The oldest of sixteen one-record clusters has a pixel on its right edge
-    recs.push_back(directed_record(10, 0, 16'h0080));
-    for (int k = 1; k < 16; k++) recs.push_back(directed_record(10, 2 * k, 16'h0020));
-    recs.push_back(directed_record(10, 40, 16'h0020));
-    // Touches the closed cluster only, so it opens a split cluster
-    recs.push_back(directed_record(11, 0, 16'h0010));
-    recs.push_back(directed_record(11, 60, 16'h0020));
-    send_records(1'b1, 1'b0, recs);
+  // Directed events with their clusters worked out by hand from the rules.
+  // Each cluster is written as its split mark and its members in list order.
+  localparam int unsigned DIRECTED_CASES = 5;
 
-    // A merge frees a number that a far record takes, then a record touches
-    // a member of the absorbed cluster
+  function automatic void directed_case(input int unsigned number, output col_record_t recs[$],
+                                        output string expected[$]);
     recs.delete();
-    recs.push_back(directed_record(20, 0, 16'h8000));
-    recs.push_back(directed_record(20, 2, 16'h8008));
-    recs.push_back(directed_record(20, 5, 16'h0020));
-    recs.push_back(directed_record(21, 1, 16'h1001));
-    recs.push_back(directed_record(21, 30, 16'h0020));
-    recs.push_back(directed_record(22, 0, 16'h0001));
-    recs.push_back(directed_record(22, 3, 16'h0001));
-    send_records(1'b1, 1'b0, recs);
+    expected.delete();
+    case (number)
+      0: begin
+        // Two records two rows apart, merged by one in the next column
+        recs.push_back(directed_record(2, 1, 16'h8000));
+        recs.push_back(directed_record(2, 3, 16'h0008));
+        recs.push_back(directed_record(3, 2, 16'h1001));
+        expected.push_back("0 (2, 1) (2, 3) (3, 2)");
+      end
+      1: begin
+        // Sixteen open clusters, and a seventeenth closes the oldest, whose
+        // pixel on the right edge a record in the next column then touches
+        recs.push_back(directed_record(10, 0, 16'h0080));
+        for (int k = 1; k < 16; k++) recs.push_back(directed_record(10, 2 * k, 16'h0020));
+        recs.push_back(directed_record(10, 40, 16'h0020));
+        recs.push_back(directed_record(11, 0, 16'h0010));
+        recs.push_back(directed_record(11, 60, 16'h0020));
+        expected.push_back("1 (10, 0)");
+        expected.push_back("1 (10, 2)");
+        expected.push_back("1 (10, 4)");
+        for (int k = 3; k < 16; k++) expected.push_back($sformatf("0 (10, %0d)", 2 * k));
+        expected.push_back("0 (10, 40)");
+        expected.push_back("1 (11, 0)");
+        expected.push_back("0 (11, 60)");
+      end
+      2: begin
+        // A merge frees a cluster, a new one opens, then a record touches a
+        // member of the absorbed cluster and joins the survivor
+        recs.push_back(directed_record(20, 0, 16'h8000));
+        recs.push_back(directed_record(20, 2, 16'h8008));
+        recs.push_back(directed_record(20, 5, 16'h0020));
+        recs.push_back(directed_record(21, 1, 16'h1001));
+        recs.push_back(directed_record(21, 2, 16'h0020));
+        recs.push_back(directed_record(21, 3, 16'h0001));
+        recs.push_back(directed_record(21, 30, 16'h0020));
+        expected.push_back("0 (20, 0) (20, 2) (21, 1) (21, 3)");
+        expected.push_back("0 (20, 5)");
+        expected.push_back("0 (21, 2)");
+        expected.push_back("0 (21, 30)");
+      end
+      3: begin
+        // One record touching four clusters, three in the column before and one above
+        recs.push_back(directed_record(30, 3, 16'h8000));
+        recs.push_back(directed_record(30, 4, 16'h0080));
+        recs.push_back(directed_record(30, 5, 16'h0008));
+        recs.push_back(directed_record(31, 3, 16'h2000));
+        recs.push_back(directed_record(31, 4, 16'h1111));
+        expected.push_back("0 (30, 3) (30, 4) (30, 5) (31, 3) (31, 4)");
+      end
+      default: begin
+        // 32 open records in one cluster, then a 33rd that touches it
+        string members;
+        members = "1";
+        for (int k = 0; k < 33; k++)
+        recs.push_back(directed_record(40 + k / 2, 10 + k % 2, 16'hF00F));
+        for (int k = 0; k < 32; k++)
+        members = {members, $sformatf(" (%0d, %0d)", 40 + k / 2, 10 + k % 2)};
+        expected.push_back(members);
+        expected.push_back("1 (56, 10)");
+      end
+    endcase
+  endfunction
 
-    // One record touching four clusters: two above it in its column is not
-    // possible, so three from the column before and one above
-    recs.delete();
-    recs.push_back(directed_record(30, 3, 16'h8000));
-    recs.push_back(directed_record(30, 4, 16'h0080));
-    recs.push_back(directed_record(30, 5, 16'h0008));
-    recs.push_back(directed_record(31, 3, 16'h0002));
-    recs.push_back(directed_record(31, 4, 16'h1111));
-    send_records(1'b1, 1'b0, recs);
+  function automatic void check_model();
+    for (int unsigned number = 0; number < DIRECTED_CASES; number++) begin
+      col_record_t recs[$];
+      string expected[$];
+      string seen[$];
+      cluster_c clusters[$];
+      directed_case(number, recs, expected);
+      reference_clusters(recs, clusters);
+      foreach (clusters[k])
+      seen.push_back($sformatf("%0d %s", clusters[k].split, member_list(recs, clusters[k].members)
+                     ));
+      seen.sort();
+      expected.sort();
+      if (seen != expected)
+        fail($sformatf("model case %0d: clusters expected {%p} seen {%p}", number, expected, seen));
+    end
+  endfunction
 
-    // Exactly 32 open records in one cluster, then the 33rd
-    recs.delete();
-    for (int k = 0; k < 33; k++) recs.push_back(directed_record(40 + k / 2, 10 + k % 2, 16'hF00F));
-    send_records(1'b1, 1'b0, recs);
+  task automatic directed_events();
+    for (int unsigned number = 0; number < DIRECTED_CASES; number++) begin
+      col_record_t recs[$];
+      string expected[$];
+      directed_case(number, recs, expected);
+      send_records(1'b1, 1'b0, recs);
+    end
   endtask
 
   // Clears at random points, often while a header waits in the unit
@@ -1273,12 +1362,21 @@ module tb_cluster
     void'($value$plusargs("upsets=%d", upsets));
     void'($value$plusargs("directed=%d", directed));
     void'($value$plusargs("resets=%d", reset_rounds));
+    void'($value$plusargs("max_items=%d", max_items));
     void'($urandom(seed));
+    check_model();
+    model_clusters = 0;
+    model_record_limit = 0;
+    model_cluster_limit = 0;
+    model_touch_split = 0;
+    model_merges = 0;
+    model_merge_max = 0;
+    model_largest = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    if (directed != 0) directed_limits();
+    if (directed != 0) directed_events();
     for (int unsigned e = 0; e < events; e++) begin
       random_event();
       if (huge_events != 0 && e % (events / huge_events + 1) == events / (2 * huge_events))
@@ -1324,6 +1422,9 @@ module tb_cluster
     if (error_pulses_clean != 0)
       fail($sformatf("%0d internal error pulses outside events with an upset", error_pulses_clean));
     if (mode != 0) require(header_delay_known, "header delay through an empty unit measured");
+    if (stall_pm != 0 && mode != 0) require(wait_delay_known, "header delay after a wait measured");
+    if (max_items != 0 && items_held_max > max_items)
+      fail($sformatf("%0d items held, more than the %0d specified", items_held_max, max_items));
 
     $display("cluster: %0d events in, %0d exact (%0d cluster, %0d plain), %0d header-only",
              events_in, events_exact, events_cluster, events_plain, events_header_only);
@@ -1339,8 +1440,10 @@ module tb_cluster
         clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
     $display("cluster: %0d upsets (%0d pointer, %0d free map), %0d events, %0d error pulses",
              upsets_done, upsets_pointer, upsets_free, events_upset, error_pulses);
-    $display("cluster: at most %0d items and %0d records held, header delay %0d cycles (%0d seen)",
-             items_held_max, records_held_max, header_delay, header_delay_seen);
+    $display("cluster: at most %0d items and %0d records held", items_held_max, records_held_max);
+    $display(
+        "cluster: header delay %0d cycles through an empty unit (%0d seen), %0d after a wait (%0d seen)",
+        header_delay, header_delay_seen, wait_delay, wait_delay_seen);
     if (failures != 0) $fatal(1, "cluster seed %0d: %0d failures", seed, failures);
     $display("PASS");
     $finish;
