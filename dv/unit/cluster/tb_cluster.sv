@@ -345,6 +345,17 @@ module tb_cluster
     return cycle + 1;
   endfunction
 
+  function automatic void event_fail(event_c ev, string what);
+    fail($sformatf("event %0d: %s", ev.number, what));
+  endfunction
+
+  function automatic string out_list(event_c ev, int start, int length);
+    string text = "";
+    for (int m = 0; m < length; m++)
+    text = {text, m == 0 ? "" : " ", where(ev.out_records[start+m])};
+    return text;
+  endfunction
+
   // Output clusters of a cluster-format event, grouped by their marks
   function automatic void group_clusters(event_c ev, output int groups[$], output int lengths[$],
                                          input bit strict);
@@ -353,46 +364,28 @@ module tb_cluster
     lengths.delete();
     foreach (ev.out_records[i]) begin
       cluster_mark_t mark;
+      string here;
       mark = ev.out_marks[i];
+      here = where(ev.out_records[i]);
       if (mark.first) begin
-        if (length != 0 && strict)
-          fail($sformatf(
-               "event %0d: member %s marked first inside a cluster",
-               ev.number,
-               where(
-                   ev.out_records[i]
-               )
-               ));
+        if (length != 0 && strict) event_fail(ev, {"member ", here, " marked first in a cluster"});
         groups.push_back(i);
         lengths.push_back(0);
         length = 1;
       end else if (length == 0) begin
-        if (strict)
-          fail($sformatf(
-               "event %0d: member %s outside a cluster", ev.number, where(ev.out_records[i])));
+        if (strict) event_fail(ev, {"member ", here, " outside a cluster"});
         continue;
       end else length++;
       lengths[lengths.size()-1] = length;
       if (mark.split != ev.out_marks[groups[groups.size()-1]].split && strict)
-        fail($sformatf(
-             "event %0d: split mark differs inside the cluster of %s",
-             ev.number,
-             where(
-                 ev.out_records[groups[groups.size()-1]]
-             )
-             ));
+        event_fail(ev, {"split mark changes inside a cluster at ", here});
       if (mark.last) length = 0;
     end
-    if (length != 0 && strict)
-      fail($sformatf(
-           "event %0d: cluster of %s has no last member",
-           ev.number,
-           where(
-               ev.out_records[groups[groups.size()-1]]
-           )
-           ));
+    if (length != 0 && strict) event_fail(ev, "last cluster has no last member");
   endfunction
 
+  // Every cluster against the model, or for a cleared event only those that
+  // left whole before the clear
   task automatic check_cluster_event(event_c ev, bit exact, longint unsigned exact_before);
     cluster_c reference[$];
     int by_first[int];
@@ -405,75 +398,44 @@ module tb_cluster
     group_clusters(ev, groups, lengths, exact);
     foreach (groups[g]) begin
       int start;
-      int key;
+      int length;
       int k;
       bit whole;
-      start = groups[g];
-      // A cleared event is checked only for clusters that left whole before the clear
-      whole = ev.out_marks[start+lengths[g]-1].last;
-      if (!exact && !(whole && ev.out_cycles[start+lengths[g]-1] < exact_before)) continue;
-      key = position(ev.out_records[start]);
-      if (!by_first.exists(key)) begin
-        fail($sformatf(
-             "event %0d: cluster starting at %s not expected",
-             ev.number,
-             where(
-                 ev.out_records[start]
-             )
-             ));
+      string expected;
+      string seen;
+      start  = groups[g];
+      length = lengths[g];
+      whole  = ev.out_marks[start+length-1].last;
+      if (!exact && !(whole && ev.out_cycles[start+length-1] < exact_before)) continue;
+      seen = out_list(ev, start, length);
+      if (!by_first.exists(position(ev.out_records[start]))) begin
+        event_fail(ev, {"cluster ", seen, " not expected"});
         continue;
       end
-      k = by_first[key];
-      if (matched.exists(k))
-        fail($sformatf(
-             "event %0d: cluster of %s sent twice", ev.number, where(ev.out_records[start])));
+      k = by_first[position(ev.out_records[start])];
+      expected = member_list(ev.records, reference[k].members);
+      if (matched.exists(k)) event_fail(ev, {"cluster ", seen, " sent twice"});
       matched[k] = 1'b1;
-      if (lengths[g] != reference[k].members.size() || !whole) begin
-        string seen = "";
-        for (int m = 0; m < lengths[g]; m++)
-        seen = {seen, m == 0 ? "" : " ", where(ev.out_records[start+m])};
-        fail($sformatf(
-             "event %0d: cluster expected %s seen %s",
-             ev.number,
-             member_list(
-                 ev.records, reference[k].members
-             ),
-             seen
-             ));
+      if (length != reference[k].members.size() || !whole) begin
+        event_fail(ev, {"cluster expected ", expected, " seen ", seen});
         continue;
       end
-      for (int m = 0; m < lengths[g]; m++) begin
+      for (int m = 0; m < length; m++) begin
         int r;
         r = reference[k].members[m];
         if (!same_record(
                 ev.records[r], ev.fines[r], ev.out_records[start+m], ev.out_fines[start+m]
             )) begin
-          fail($sformatf(
-               "event %0d: cluster member %0d expected %s seen %s (cluster %s)",
-               ev.number,
-               m,
-               where(
-                   ev.records[r]
-               ),
-               where(
-                   ev.out_records[start+m]
-               ),
-               member_list(
-                   ev.records, reference[k].members
-               )
-               ));
+          event_fail(ev, $sformatf("member %0d of cluster %s changed", m, expected));
           break;
         end
         if (ev.out_marks[start+m].split != reference[k].split) begin
-          fail($sformatf(
-               "event %0d: cluster %s split expected %0d seen %0d",
-               ev.number,
-               member_list(
-                   ev.records, reference[k].members
-               ),
-               reference[k].split,
-               ev.out_marks[start+m].split
-               ));
+          event_fail(ev, $sformatf(
+                     "cluster %s split expected %0d seen %0d",
+                     expected,
+                     reference[k].split,
+                     ev.out_marks[start+m].split
+                     ));
           break;
         end
       end
@@ -485,14 +447,13 @@ module tb_cluster
     if (exact)
       foreach (reference[k])
         if (!matched.exists(k))
-          fail($sformatf(
-               "event %0d: cluster %s split %0d missing",
-               ev.number,
-               member_list(
-                   ev.records, reference[k].members
-               ),
-               reference[k].split
-               ));
+          event_fail(ev, $sformatf(
+                     "cluster %s split %0d missing",
+                     member_list(
+                         ev.records, reference[k].members
+                     ),
+                     reference[k].split
+                     ));
   endtask
 
   // Records of an event cut by a clear: each one sent once, unchanged
@@ -504,26 +465,39 @@ module tb_cluster
     foreach (ev.out_records[o]) begin
       int key;
       int i;
-      key = position(ev.out_records[o]);
+      string here;
+      key  = position(ev.out_records[o]);
+      here = where(ev.out_records[o]);
       if (!index_of.exists(key)) begin
-        fail($sformatf("cleared event %0d: record %s not sent", ev.number, where(ev.out_records[o])
-             ));
+        event_fail(ev, {"cleared, record ", here, " not sent"});
         continue;
       end
       i = index_of[key];
-      if (seen.exists(key))
-        fail($sformatf("cleared event %0d: record %s twice", ev.number, where(ev.out_records[o])));
+      if (seen.exists(key)) event_fail(ev, {"cleared, record ", here, " twice"});
       seen[key] = 1'b1;
       if (!same_record(ev.records[i], ev.fines[i], ev.out_records[o], ev.out_fines[o]))
-        fail($sformatf("cleared event %0d: record %s changed", ev.number, where(ev.out_records[o])
-             ));
+        event_fail(ev, {"cleared, record ", here, " changed"});
       if (!ev.cluster) begin
-        if (i < last_index)
-          fail(
-              $sformatf(
-              "cleared plain event %0d: record %s out of order", ev.number, where(ev.out_records[o])
-              ));
+        if (i < last_index) event_fail(ev, {"cleared, plain record ", here, " out of order"});
         last_index = i;
+      end
+    end
+  endtask
+
+  task automatic check_plain_event(event_c ev);
+    foreach (ev.out_records[o]) begin
+      string here;
+      if (o >= ev.records.size()) break;
+      here = where(ev.out_records[o]);
+      if (!same_record(ev.records[o], ev.fines[o], ev.out_records[o], ev.out_fines[o])) begin
+        event_fail(ev, $sformatf(
+                   "plain record %0d expected %s seen %s", o, where(ev.records[o]), here));
+        break;
+      end
+      if (!ev.out_marks[o].first || !ev.out_marks[o].last || ev.out_marks[o].split) begin
+        event_fail(ev, $sformatf(
+                   "plain record %s marks %b, not first and last", here, ev.out_marks[o]));
+        break;
       end
     end
   endtask
@@ -531,27 +505,24 @@ module tb_cluster
   task automatic finalize(event_c ev);
     bit is_cleared;
     is_cleared = cleared(ev);
-    if (ev.end_out && !ev.end_in)
-      fail($sformatf("event %0d: end item not sent came out", ev.number));
-
+    if (ev.end_out && !ev.end_in) event_fail(ev, "end item came out but none was sent");
     if (ev.upset) begin
       upset_open = 1'b0;
       upset_window_end = cycle + UPSET_GRACE;
     end
+
     if (ev.upset && !is_cleared) begin
       int groups [$];
       int lengths[$];
       events_upset++;
-      if (ev.end_in && !ev.end_out)
-        fail($sformatf("event %0d: end item lost after an upset", ev.number));
+      if (ev.end_in && !ev.end_out) event_fail(ev, "end item lost after an upset");
       // Every cluster still leaves with its member count, whatever its members
       if (ev.out_records.size() != ev.records.size())
-        fail($sformatf(
-             "event %0d with an upset: %0d records expected, %0d seen",
-             ev.number,
-             ev.records.size(),
-             ev.out_records.size()
-             ));
+        event_fail(ev, $sformatf(
+                   "after an upset %0d records expected, %0d seen",
+                   ev.records.size(),
+                   ev.out_records.size()
+                   ));
       if (ev.cluster) group_clusters(ev, groups, lengths, 1'b1);
       return;
     end
@@ -566,63 +537,22 @@ module tb_cluster
     if (!ev.end_in) begin
       events_header_only++;
       if (ev.out_records.size() != 0)
-        fail($sformatf(
-             "header-only event %0d: %0d records came out", ev.number, ev.out_records.size()));
+        event_fail(ev, $sformatf("header-only, %0d records came out", ev.out_records.size()));
       return;
     end
-    if (!ev.end_out) fail($sformatf("event %0d: end item lost", ev.number));
+    if (!ev.end_out) event_fail(ev, "end item lost");
+    if (ev.out_records.size() != ev.records.size())
+      event_fail(ev, $sformatf(
+                 "%0d records expected, %0d seen", ev.records.size(), ev.out_records.size()));
     events_exact++;
     records_checked += ev.records.size();
-
-    if (!ev.cluster) begin
+    if (ev.cluster) begin
+      events_cluster++;
+      check_cluster_event(ev, 1'b1, 0);
+    end else begin
       events_plain++;
-      if (ev.out_records.size() != ev.records.size())
-        fail($sformatf(
-             "plain event %0d: %0d records expected, %0d seen",
-             ev.number,
-             ev.records.size(),
-             ev.out_records.size()
-             ));
-      foreach (ev.out_records[o]) begin
-        if (o >= ev.records.size()) break;
-        if (!same_record(ev.records[o], ev.fines[o], ev.out_records[o], ev.out_fines[o])) begin
-          fail($sformatf(
-               "plain event %0d: record %0d expected %s seen %s",
-               ev.number,
-               o,
-               where(
-                   ev.records[o]
-               ),
-               where(
-                   ev.out_records[o]
-               )
-               ));
-          break;
-        end
-        if (!ev.out_marks[o].first || !ev.out_marks[o].last || ev.out_marks[o].split) begin
-          fail($sformatf(
-               "plain event %0d: record %s marks %b, expected first, last",
-               ev.number,
-               where(
-                   ev.out_records[o]
-               ),
-               ev.out_marks[o]
-               ));
-          break;
-        end
-      end
-      return;
+      check_plain_event(ev);
     end
-
-    events_cluster++;
-    if (ev.out_records.size() != ev.records.size())
-      fail($sformatf(
-           "event %0d: %0d records expected, %0d seen",
-           ev.number,
-           ev.records.size(),
-           ev.out_records.size()
-           ));
-    check_cluster_event(ev, 1'b1, 0);
   endtask
 
   // Input side
@@ -686,6 +616,7 @@ module tb_cluster
   bit holding = 1'b0;
   int unsigned reset_cycles = 0;
   bit header_offered = 1'b0;
+  bit waited;
   longint unsigned last_end_cycle = 0;
   int unsigned wait_delay = 0;
   int unsigned wait_delay_seen = 0;
@@ -718,10 +649,9 @@ module tb_cluster
       // A header that waited for the previous event passes a fixed delay after its end item
       if (out_valid && out_item.kind == ENC_HEADER && !header_offered) begin
         header_offered = 1'b1;
-        if (pending.size() != 0 && last_end_cycle != 0 && pending[0].header_in_cycle < last_end_cycle
-            && !cleared(
-                pending[0]
-            )) begin
+        waited = pending.size() != 0 && last_end_cycle != 0;
+        if (waited) waited = pending[0].header_in_cycle < last_end_cycle && !cleared(pending[0]);
+        if (waited) begin
           int unsigned delay;
           delay = int'(cycle - last_end_cycle);
           wait_delay_seen++;
@@ -1002,7 +932,8 @@ module tb_cluster
   always @(posedge clk) if (rst_n && clear && clear_first.size() > clear_seen) clear_seen++;
 
   function automatic bit clear_quiet();
-    return clear || (clear_last.size() != 0 && cycle <= clear_last[clear_last.size()-1] + CLEAR_QUIET);
+    if (clear) return 1'b1;
+    return clear_last.size() != 0 && cycle <= clear_last[clear_last.size()-1] + CLEAR_QUIET;
   endfunction
 
   // One event as the event builder sends it. A clear cuts the records off,
@@ -1435,15 +1366,13 @@ module tb_cluster
     $display(
         "cluster:   touching a split cluster, %0d merges, at most %0d clusters in one, largest %0d",
         model_merges, model_merge_max, model_largest);
-    $display(
-        "cluster: %0d clears (%0d while a header waited), %0d events cut, %0d clusters before a clear",
-        clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
+    $display("cluster: %0d clears (%0d with a header waiting), %0d events cut, %0d clusters before",
+             clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
     $display("cluster: %0d upsets (%0d pointer, %0d free map), %0d events, %0d error pulses",
              upsets_done, upsets_pointer, upsets_free, events_upset, error_pulses);
     $display("cluster: at most %0d items and %0d records held", items_held_max, records_held_max);
-    $display(
-        "cluster: header delay %0d cycles through an empty unit (%0d seen), %0d after a wait (%0d seen)",
-        header_delay, header_delay_seen, wait_delay, wait_delay_seen);
+    $display("cluster: header delay %0d through an empty unit (%0d seen), %0d after a wait (%0d)",
+             header_delay, header_delay_seen, wait_delay, wait_delay_seen);
     if (failures != 0) $fatal(1, "cluster seed %0d: %0d failures", seed, failures);
     $display("PASS");
     $finish;
