@@ -927,10 +927,6 @@ module tb_cluster
     canvas.delete();
   endfunction
 
-  int unsigned clear_seen = 0;
-
-  always @(posedge clk) if (rst_n && clear && clear_first.size() > clear_seen) clear_seen++;
-
   function automatic bit clear_quiet();
     if (clear) return 1'b1;
     return clear_last.size() != 0 && cycle <= clear_last[clear_last.size()-1] + CLEAR_QUIET;
