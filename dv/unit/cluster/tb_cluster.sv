@@ -646,21 +646,29 @@ module tb_cluster
         if (!upset_open && cycle > upset_window_end) error_pulses_clean++;
       end
 
-      // A header that waited for the previous event passes a fixed delay after its end item
+      // A header that waited for the previous event passes a fixed delay after
+      // its end item, or its own delay through an empty unit if that ends later
       if (out_valid && out_item.kind == ENC_HEADER && !header_offered) begin
         header_offered = 1'b1;
-        waited = pending.size() != 0 && last_end_cycle != 0;
+        waited = pending.size() != 0 && last_end_cycle != 0 && header_delay_known;
         if (waited) waited = pending[0].header_in_cycle < last_end_cycle && !cleared(pending[0]);
         if (waited) begin
-          int unsigned delay;
-          delay = int'(cycle - last_end_cycle);
+          int unsigned after_end;
+          int unsigned after_take;
+          after_end  = int'(cycle - last_end_cycle);
+          after_take = int'(cycle - pending[0].header_in_cycle);
           wait_delay_seen++;
-          if (!wait_delay_known) begin
-            wait_delay = delay;
+          if (!wait_delay_known && after_take > header_delay) begin
+            wait_delay = after_end;
             wait_delay_known = 1'b1;
-          end else if (delay != wait_delay)
+          end
+          if (wait_delay_known &&
+              !(after_take == header_delay && after_end >= wait_delay) &&
+              !(after_end == wait_delay && after_take >= header_delay))
             fail($sformatf(
-                 "header %0d cycles after the end item it waited for, before %0d", delay, wait_delay
+                 "header %0d cycles after the end item it waited for and %0d after its take",
+                 after_end,
+                 after_take
                  ));
         end
       end
@@ -1173,12 +1181,30 @@ module tb_cluster
   int unsigned upsets_pointer = 0;
   int unsigned upsets_free = 0;
 
+  localparam int unsigned STORE_DEPTH = $bits(u_dut.u_store.used_r);
+  localparam int unsigned POINTER_W = $bits(u_dut.u_store.next_r) / STORE_DEPTH;
+
+  // An entry in use, at random, or any entry when none is
+  function automatic int unsigned entry_in_use();
+    int unsigned entries[$];
+    for (int unsigned e = 0; e < STORE_DEPTH; e++)
+    if (u_dut.u_store.used_r[e]) entries.push_back(e);
+    if (entries.size() == 0) return $urandom % STORE_DEPTH;
+    return entries[$urandom%entries.size()];
+  endfunction
+
   task automatic flip_pointer();
-    fail("no list pointer to upset");
+    int unsigned entry;
+    int unsigned bit_index;
+    entry = entry_in_use();
+    bit_index = $urandom % POINTER_W;
+    u_dut.u_store.next_r[entry][bit_index] = !u_dut.u_store.next_r[entry][bit_index];
   endtask
 
   task automatic flip_free();
-    fail("no free map to upset");
+    int unsigned entry;
+    entry = $urandom % STORE_DEPTH;
+    u_dut.u_store.used_r[entry] = !u_dut.u_store.used_r[entry];
   endtask
 
   task automatic deposit_upset(bit pointer);
@@ -1291,6 +1317,8 @@ module tb_cluster
     void'($value$plusargs("resets=%d", reset_rounds));
     void'($value$plusargs("max_items=%d", max_items));
     void'($urandom(seed));
+    // Items dropped by a clear or an upset would count as held
+    count_held = clear_pct == 0 && upsets == 0;
     check_model();
     model_clusters = 0;
     model_record_limit = 0;
@@ -1314,8 +1342,8 @@ module tb_cluster
       end
     end
     drain();
-
     count_held = 1'b0;
+
     for (int unsigned r = 0; r < reset_rounds; r++) begin
       reset_in_traffic();
       for (int k = 0; k < 20; k++) random_event();
@@ -1336,7 +1364,7 @@ module tb_cluster
       require(splits_checked > 0, "split clusters checked");
     end
     if (directed != 0) require(model_merge_max >= 4, "record joining four clusters");
-    if (stall_pm != 0 && mode != 0)
+    if (stall_pm != 0 && mode != 0 && clear_pct == 0)
       require(records_held_max >= CLUSTER_STORE_DEPTH, "store filled");
     if (clear_pct != 0) begin
       require(events_cleared > 0, "events cut by a clear");
