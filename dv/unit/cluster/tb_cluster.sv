@@ -509,6 +509,7 @@ module tb_cluster
     if (ev.upset) begin
       upset_open = 1'b0;
       upset_window_end = cycle + UPSET_GRACE;
+      $asserton(0, u_dut.u_store);
     end
 
     if (ev.upset && !is_cleared) begin
@@ -1180,6 +1181,7 @@ module tb_cluster
   int unsigned upsets_tried = 0;
   int unsigned upsets_pointer = 0;
   int unsigned upsets_free = 0;
+  int unsigned upsets_leak = 0;
 
   localparam int unsigned STORE_DEPTH = $bits(u_dut.u_store.used_r);
   localparam int unsigned POINTER_W = $bits(u_dut.u_store.next_r) / STORE_DEPTH;
@@ -1201,20 +1203,34 @@ module tb_cluster
     u_dut.u_store.next_r[entry][bit_index] = !u_dut.u_store.next_r[entry][bit_index];
   endtask
 
+  // Half the flips take a free entry, which would be lost for good if the map
+  // were not set up again at each header, and enough of them would leave the
+  // store smaller than the open limit
   task automatic flip_free();
-    int unsigned entry;
-    entry = $urandom % STORE_DEPTH;
-    u_dut.u_store.used_r[entry] = !u_dut.u_store.used_r[entry];
+    int unsigned entries[$];
+    bit used;
+    used = upsets_free % 2 == 0;
+    for (int unsigned e = 0; e < STORE_DEPTH; e++)
+      if (u_dut.u_store.used_r[e] == used) entries.push_back(e);
+    if (entries.size() == 0) entries.push_back($urandom % STORE_DEPTH);
+    u_dut.u_store.used_r[entries[$urandom%entries.size()]] = !used;
+    if (!used) upsets_leak++;
   endtask
 
+  // The store's own assertions on its lists would stop the run at the upset,
+  // so they are off from the flip to the end of the event
   task automatic deposit_upset(bit pointer);
+    $assertoff(0, u_dut.u_store);
     current.upset = 1'b1;
     upset_open = 1'b1;
     upsets_done++;
-    if (pointer) upsets_pointer++;
-    else upsets_free++;
-    if (pointer) flip_pointer();
-    else flip_free();
+    if (pointer) begin
+      flip_pointer();
+      upsets_pointer++;
+    end else begin
+      flip_free();
+      upsets_free++;
+    end
   endtask
 
   // Waits for an event with records in the unit and flips one bit while its
@@ -1336,7 +1352,7 @@ module tb_cluster
       random_event();
       if (huge_events != 0 && e % (events / huge_events + 1) == events / (2 * huge_events))
         huge_event();
-      if (upsets != 0 && e % (events / upsets + 1) == 0) begin
+      if (upsets_tried < upsets && longint'(e) * upsets >= longint'(upsets_tried) * events) begin
         upset_event(upsets_done % 2 == 0);
         for (int k = 0; k < 3; k++) random_event();
       end
@@ -1364,15 +1380,17 @@ module tb_cluster
       require(splits_checked > 0, "split clusters checked");
     end
     if (directed != 0) require(model_merge_max >= 4, "record joining four clusters");
-    if (stall_pm != 0 && mode != 0 && clear_pct == 0)
+    if (stall_pm != 0 && mode != 0 && clear_pct == 0 && upsets == 0)
       require(records_held_max >= CLUSTER_STORE_DEPTH, "store filled");
     if (clear_pct != 0) begin
       require(events_cleared > 0, "events cut by a clear");
       require(clears_header_waiting > 0, "clear while a header waits");
     end
     if (upsets != 0) begin
-      require(upsets_done == upsets_tried && upsets_done >= upsets, "every upset deposited");
+      require(upsets_done == upsets, "every upset deposited");
       require(error_pulses > 0, "walk error counted after a pointer upset");
+      require(upsets_leak > CLUSTER_STORE_DEPTH - CLUSTER_OPEN_RECORDS,
+              "free entries taken by upsets");
     end
     if (error_pulses_clean != 0)
       fail($sformatf("%0d internal error pulses outside events with an upset", error_pulses_clean));
@@ -1392,8 +1410,10 @@ module tb_cluster
         model_merges, model_merge_max, model_largest);
     $display("cluster: %0d clears (%0d with a header waiting), %0d events cut, %0d clusters before",
              clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
-    $display("cluster: %0d upsets (%0d pointer, %0d free map), %0d events, %0d error pulses",
-             upsets_done, upsets_pointer, upsets_free, events_upset, error_pulses);
+    $display(
+        "cluster: %0d upsets (%0d pointer, %0d used map, %0d of them free entries), %0d events",
+        upsets_done, upsets_pointer, upsets_free, upsets_leak, events_upset);
+    $display("cluster: %0d internal error pulses", error_pulses);
     $display("cluster: at most %0d items and %0d records held", items_held_max, records_held_max);
     $display("cluster: header delay %0d through an empty unit (%0d seen), %0d after a wait (%0d)",
              header_delay, header_delay_seen, wait_delay, wait_delay_seen);
