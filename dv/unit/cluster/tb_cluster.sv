@@ -260,6 +260,7 @@ module tb_cluster
     cluster_mark_t out_marks[$];
     longint unsigned out_cycles[$];
     bit end_out;
+    bit cut;
   endclass
 
   event_c pending[$];
@@ -277,7 +278,7 @@ module tb_cluster
   longint unsigned header_delay_watch = 0;
   // An error pulse belongs to an upset deposited in the event being sent, or
   // comes at most a few cycles after that event's end
-  bit upset_open = 1'b0;
+  int unsigned upset_open = 0;
   longint unsigned upset_window_end = 0;
   localparam int unsigned UPSET_GRACE = 16;
 
@@ -293,6 +294,7 @@ module tb_cluster
   int unsigned events_plain = 0;
   int unsigned events_header_only = 0;
   int unsigned events_cleared = 0;
+  int unsigned events_cut_exact = 0;
   int unsigned events_upset = 0;
   int unsigned clusters_checked = 0;
   int unsigned splits_checked = 0;
@@ -507,9 +509,9 @@ module tb_cluster
     is_cleared = cleared(ev);
     if (ev.end_out && !ev.end_in) event_fail(ev, "end item came out but none was sent");
     if (ev.upset) begin
-      upset_open = 1'b0;
+      upset_open--;
       upset_window_end = cycle + UPSET_GRACE;
-      $asserton(0, u_dut.u_store);
+      if (upset_open == 0) $asserton(0, u_dut.u_store);
     end
 
     if (ev.upset && !is_cleared) begin
@@ -535,13 +537,15 @@ module tb_cluster
       return;
     end
 
-    if (!ev.end_in) begin
+    // An event cut before its header entered ends at the next header
+    if (ev.cut) events_cut_exact++;
+    else if (!ev.end_in) begin
       events_header_only++;
       if (ev.out_records.size() != 0)
         event_fail(ev, $sformatf("header-only, %0d records came out", ev.out_records.size()));
       return;
     end
-    if (!ev.end_out) event_fail(ev, "end item lost");
+    if (ev.end_in && !ev.end_out) event_fail(ev, "end item lost");
     if (ev.out_records.size() != ev.records.size())
       event_fail(ev, $sformatf(
                  "%0d records expected, %0d seen", ev.records.size(), ev.out_records.size()));
@@ -644,7 +648,7 @@ module tb_cluster
 
       if (internal_error) begin
         error_pulses++;
-        if (!upset_open && cycle > upset_window_end) error_pulses_clean++;
+        if (upset_open == 0 && cycle > upset_window_end) error_pulses_clean++;
       end
 
       // A header that waited for the previous event passes a fixed delay after
@@ -968,7 +972,10 @@ module tb_cluster
     leftover = $urandom % 3;
     for (int i = 0; i <= recs.size(); i++) begin
       if (clear_first.size() != clears_before) begin
-        if (leftover == 0) return;
+        if (leftover == 0) begin
+          last_in.cut = 1'b1;
+          return;
+        end
         leftover--;
       end
       next = '0;
@@ -1219,10 +1226,17 @@ module tb_cluster
 
   // The store's own assertions on its lists would stop the run at the upset,
   // so they are off from the flip to the end of the event
+  // Records of the next event enter while the clusters of the current one
+  // leave, so every event with items in the unit counts as upset
   task automatic deposit_upset(bit pointer);
     $assertoff(0, u_dut.u_store);
     current.upset = 1'b1;
-    upset_open = 1'b1;
+    upset_open++;
+    foreach (pending[k])
+      if (!pending[k].upset) begin
+        pending[k].upset = 1'b1;
+        upset_open++;
+      end
     upsets_done++;
     if (pointer) begin
       flip_pointer();
@@ -1410,6 +1424,8 @@ module tb_cluster
         model_merges, model_merge_max, model_largest);
     $display("cluster: %0d clears (%0d with a header waiting), %0d events cut, %0d clusters before",
              clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
+    $display("cluster: %0d events cut before their header entered, checked exactly",
+             events_cut_exact);
     $display(
         "cluster: %0d upsets (%0d pointer, %0d used map, %0d of them free entries), %0d events",
         upsets_done, upsets_pointer, upsets_free, upsets_leak, events_upset);
