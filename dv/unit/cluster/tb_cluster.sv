@@ -71,6 +71,7 @@ module tb_cluster
   int unsigned directed = 0;
   int unsigned reset_rounds = 0;
   int unsigned max_items = 0;
+  int unsigned rate = 0;
   longint unsigned cycle = 0;
   int unsigned failures = 0;
 
@@ -1305,6 +1306,42 @@ module tb_cluster
     random_event();
   endtask
 
+  // Records per cycle with no input gaps and the output always ready,
+  // reported without a target
+  bit measuring = 1'b0;
+  longint unsigned measure_held = 0;
+  longint unsigned measure_records = 0;
+
+  always @(posedge clk)
+    if (measuring && rst_n) begin
+      if (in_valid && !in_ready && in_item.kind == ENC_RECORD) measure_held++;
+      if (in_valid && in_ready && in_item.kind == ENC_RECORD) measure_records++;
+    end
+
+  task automatic rate_phase(bit cluster_format);
+    int unsigned saved[5];
+    longint unsigned start;
+    saved = '{gap_pct, ready_pct, stall_pm, header_only_pct, mode};
+    gap_pct = 0;
+    ready_pct = 100;
+    stall_pm = 0;
+    header_only_pct = 0;
+    mode = cluster_format;
+    while (stall_left != 0) @(negedge clk);
+    measure_held = 0;
+    measure_records = 0;
+    start = cycle;
+    measuring = 1'b1;
+    for (int e = 0; e < 300; e++) random_event();
+    drain();
+    measuring = 1'b0;
+    $display("cluster: format %0d at full rate, %0d records in %0d cycles, a record held %0d cycles",
+             cluster_format, measure_records, cycle - start, measure_held);
+    {gap_pct, ready_pct, stall_pm, header_only_pct, mode} = {
+      saved[0], saved[1], saved[2], saved[3], saved[4]
+    };
+  endtask
+
   task automatic drain();
     int unsigned guard;
     guard = 0;
@@ -1346,6 +1383,7 @@ module tb_cluster
     void'($value$plusargs("directed=%d", directed));
     void'($value$plusargs("resets=%d", reset_rounds));
     void'($value$plusargs("max_items=%d", max_items));
+    void'($value$plusargs("rate=%d", rate));
     void'($urandom(seed));
     // Items dropped by a clear or an upset would count as held
     count_held = clear_pct == 0 && upsets == 0;
@@ -1373,6 +1411,10 @@ module tb_cluster
     end
     drain();
     count_held = 1'b0;
+    if (rate != 0) begin
+      rate_phase(1'b0);
+      rate_phase(1'b1);
+    end
 
     for (int unsigned r = 0; r < reset_rounds; r++) begin
       reset_in_traffic();
