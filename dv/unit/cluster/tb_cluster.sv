@@ -1335,7 +1335,7 @@ module tb_cluster
     for (int e = 0; e < 300; e++) random_event();
     drain();
     measuring = 1'b0;
-    $display("cluster: format %0d at full rate, %0d records in %0d cycles, a record held %0d cycles",
+    $display("cluster: format %0d at full rate, %0d records in %0d cycles, a record held in %0d",
              cluster_format, measure_records, cycle - start, measure_held);
     {gap_pct, ready_pct, stall_pm, header_only_pct, mode} = {
       saved[0], saved[1], saved[2], saved[3], saved[4]
@@ -1441,6 +1441,7 @@ module tb_cluster
     if (clear_pct != 0) begin
       require(events_cleared > 0, "events cut by a clear");
       require(clears_header_waiting > 0, "clear while a header waits");
+      require(events_cut_exact > 0, "event cut before its header entered");
     end
     if (upsets != 0) begin
       require(upsets_done == upsets, "every upset deposited");
