@@ -1053,7 +1053,7 @@ module tb_cluster
 
   // Directed events with their clusters worked out by hand from the rules.
   // Each cluster is written as its split mark and its members in list order.
-  localparam int unsigned DIRECTED_CASES = 5;
+  localparam int unsigned DIRECTED_CASES = 6;
 
   function automatic void directed_case(input int unsigned number, output col_record_t recs[$],
                                         output string expected[$]);
@@ -1106,6 +1106,20 @@ module tb_cluster
         recs.push_back(directed_record(31, 3, 16'h2000));
         recs.push_back(directed_record(31, 4, 16'h1111));
         expected.push_back("0 (30, 3) (30, 4) (30, 5) (31, 3) (31, 4)");
+      end
+      4: begin
+        // Edge pixels that would touch across the first and last rows, or
+        // across a column with no records, if a table index wrapped or went stale
+        recs.push_back(directed_record(10, 5, 16'h0080));
+        recs.push_back(directed_record(10, 79, 16'h8000));
+        recs.push_back(directed_record(11, 0, 16'h0001));
+        recs.push_back(directed_record(12, 5, 16'h0010));
+        recs.push_back(directed_record(13, 79, 16'h1000));
+        expected.push_back("0 (10, 5)");
+        expected.push_back("0 (10, 79)");
+        expected.push_back("0 (11, 0)");
+        expected.push_back("0 (12, 5)");
+        expected.push_back("0 (13, 79)");
       end
       default: begin
         // 32 open records in one cluster, then a 33rd that touches it
