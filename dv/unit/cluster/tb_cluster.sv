@@ -262,6 +262,7 @@ module tb_cluster
     longint unsigned out_cycles[$];
     bit end_out;
     bit cut;
+    longint unsigned in_cycle_of[int];
   endclass
 
   event_c pending[$];
@@ -296,6 +297,7 @@ module tb_cluster
   int unsigned events_header_only = 0;
   int unsigned events_cleared = 0;
   int unsigned events_cut_exact = 0;
+  int unsigned records_after_clear = 0;
   int unsigned events_upset = 0;
   int unsigned clusters_checked = 0;
   int unsigned splits_checked = 0;
@@ -340,6 +342,15 @@ module tb_cluster
   function automatic bit cleared(event_c ev);
     foreach (clear_first[k])
     if (clear_first[k] <= cycle && clear_end(k) >= ev.header_in_cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A record taken before a clear that leaves after it
+  function automatic bit held_through_clear(event_c ev, col_record_t record);
+    longint unsigned taken;
+    if (clear || !ev.in_cycle_of.exists(position(record))) return 1'b0;
+    taken = ev.in_cycle_of[position(record)];
+    foreach (clear_last[k]) if (taken < clear_first[k] && clear_last[k] < cycle) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -585,6 +596,7 @@ module tb_cluster
           else begin
             last_in.records.push_back(in_item.record);
             last_in.fines.push_back(in_fine);
+            last_in.in_cycle_of[position(in_item.record)] = cycle;
           end
           records_held++;
         end
@@ -711,6 +723,7 @@ module tb_cluster
               current.out_fines.push_back(out_fine);
               current.out_marks.push_back(out_mark);
               current.out_cycles.push_back(cycle);
+              if (held_through_clear(current, out_item.record)) records_after_clear++;
             end
           end
           ENC_END: begin
@@ -1356,21 +1369,26 @@ module tb_cluster
     };
   endtask
 
+  function automatic bit waiting();
+    if (pending.size() != 0 || in_valid) return 1'b1;
+    if (current == null) return 1'b0;
+    return current.end_in && !current.end_out && !cleared(current);
+  endfunction
+
+  // Every event out, then the output quiet for a while, because an event cut
+  // by a clear can still send records that were on their way out
   task automatic drain();
     int unsigned guard;
+    int unsigned quiet;
     guard = 0;
-    while (pending.size() != 0 || in_valid || (current != null && current.end_in && !current.end_out
-                                               && !cleared(
-        current
-    ))) begin
+    quiet = 0;
+    while ((waiting() || quiet < 32) && guard < 200000) begin
       @(negedge clk);
       guard++;
-      if (guard > 200000) begin
-        fail($sformatf("drain timed out with %0d events waiting", pending.size()));
-        break;
-      end
+      if (out_valid || stall_left != 0 || waiting()) quiet = 0;
+      else quiet++;
     end
-    repeat (50) @(negedge clk);
+    if (guard == 200000) fail($sformatf("drain timed out with %0d events waiting", pending.size()));
     if (current != null) begin
       finalize(current);
       current = null;
@@ -1483,6 +1501,7 @@ module tb_cluster
              clears, clears_header_waiting, events_cleared, cleared_clusters_checked);
     $display("cluster: %0d events cut before their header entered, checked exactly",
              events_cut_exact);
+    $display("cluster: %0d records taken before a clear and sent after it", records_after_clear);
     $display(
         "cluster: %0d upsets (%0d pointer, %0d used map, %0d of them free entries), %0d events",
         upsets_done, upsets_pointer, upsets_free, upsets_leak, events_upset);
