@@ -40,6 +40,7 @@ module sgr_cluster_rows
 );
 
   localparam int unsigned BANKS = 2;
+  localparam int unsigned ROW_INDEX_W = (REGION_ROWS > 1) ? $clog2(REGION_ROWS) : 1;
   localparam int unsigned NEIGHBOURS = 4;
 
   // Neighbour order in the lookup
@@ -73,6 +74,9 @@ module sgr_cluster_rows
   logic has_down;
   logic [ROW_W-1:0] row_up;
   logic [ROW_W-1:0] row_down;
+  logic [ROW_INDEX_W-1:0] look_index;
+  logic [ROW_INDEX_W-1:0] up_index;
+  logic [ROW_INDEX_W-1:0] down_index;
   logic [NEIGHBOURS-1:0] table_valid;
   logic [NEIGHBOURS-1:0] table_mark;
   logic [NEIGHBOURS-1:0][NUMBER_W-1:0] table_number;
@@ -87,27 +91,30 @@ module sgr_cluster_rows
   assign has_down = (32'(i_look_row) + 1 < REGION_ROWS);
   assign row_up = has_up ? i_look_row - 1'b1 : '0;
   assign row_down = has_down ? i_look_row + 1'b1 : '0;
+  assign look_index = ROW_INDEX_W'(i_look_row);
+  assign up_index = ROW_INDEX_W'(row_up);
+  assign down_index = ROW_INDEX_W'(row_down);
 
   always_comb begin
-    table_valid[N_UP] = cur_bank_ok && has_up && entry_valid_r[look_bank][row_up];
-    table_mark[N_UP] = entry_mark_r[look_bank][row_up];
-    table_number[N_UP] = entry_number_r[look_bank][row_up];
-    table_touch[N_UP] = edges_touch(i_look_top, entry_bottom_r[look_bank][row_up]);
+    table_valid[N_UP] = cur_bank_ok && has_up && entry_valid_r[look_bank][up_index];
+    table_mark[N_UP] = entry_mark_r[look_bank][up_index];
+    table_number[N_UP] = entry_number_r[look_bank][up_index];
+    table_touch[N_UP] = edges_touch(i_look_top, entry_bottom_r[look_bank][up_index]);
 
-    table_valid[N_LEFT_UP] = prev_bank_ok && has_up && entry_valid_r[!look_bank][row_up];
-    table_mark[N_LEFT_UP] = entry_mark_r[!look_bank][row_up];
-    table_number[N_LEFT_UP] = entry_number_r[!look_bank][row_up];
-    table_touch[N_LEFT_UP] = i_look_top[0] && entry_right_r[!look_bank][row_up][3];
+    table_valid[N_LEFT_UP] = prev_bank_ok && has_up && entry_valid_r[!look_bank][up_index];
+    table_mark[N_LEFT_UP] = entry_mark_r[!look_bank][up_index];
+    table_number[N_LEFT_UP] = entry_number_r[!look_bank][up_index];
+    table_touch[N_LEFT_UP] = i_look_top[0] && entry_right_r[!look_bank][up_index][3];
 
-    table_valid[N_LEFT] = prev_bank_ok && entry_valid_r[!look_bank][i_look_row];
-    table_mark[N_LEFT] = entry_mark_r[!look_bank][i_look_row];
-    table_number[N_LEFT] = entry_number_r[!look_bank][i_look_row];
-    table_touch[N_LEFT] = edges_touch(i_look_left, entry_right_r[!look_bank][i_look_row]);
+    table_valid[N_LEFT] = prev_bank_ok && entry_valid_r[!look_bank][look_index];
+    table_mark[N_LEFT] = entry_mark_r[!look_bank][look_index];
+    table_number[N_LEFT] = entry_number_r[!look_bank][look_index];
+    table_touch[N_LEFT] = edges_touch(i_look_left, entry_right_r[!look_bank][look_index]);
 
-    table_valid[N_LEFT_DOWN] = prev_bank_ok && has_down && entry_valid_r[!look_bank][row_down];
-    table_mark[N_LEFT_DOWN] = entry_mark_r[!look_bank][row_down];
-    table_number[N_LEFT_DOWN] = entry_number_r[!look_bank][row_down];
-    table_touch[N_LEFT_DOWN] = i_look_left[3] && entry_right_r[!look_bank][row_down][0];
+    table_valid[N_LEFT_DOWN] = prev_bank_ok && has_down && entry_valid_r[!look_bank][down_index];
+    table_mark[N_LEFT_DOWN] = entry_mark_r[!look_bank][down_index];
+    table_number[N_LEFT_DOWN] = entry_number_r[!look_bank][down_index];
+    table_touch[N_LEFT_DOWN] = i_look_left[3] && entry_right_r[!look_bank][down_index][0];
   end
 
   // Record still in the update stage
