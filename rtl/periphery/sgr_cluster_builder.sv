@@ -26,6 +26,9 @@ module sgr_cluster_builder
     output logic                                          o_cnt_internal_error
 );
 
+  // Two cluster numbers more than the open limit, because a closed cluster
+  // keeps its number until the close queue takes it, one a cycle. At most
+  // 17 numbers are then in use, which a_free_number checks.
   localparam int unsigned NUMBERS = CLUSTER_OPEN_CLUSTERS + 2;
   localparam int unsigned NUMBER_W = $clog2(NUMBERS);
   localparam int unsigned MERGE_MAX = 4;
