@@ -200,7 +200,7 @@ symbols:
 # /usr/bin/time into build/pnr/RUN.time for its wall time and peak memory.
 PNR_MACROS := region column_base
 PNR_UNITS := timing inject ttc_control cmd_decoder ttc_intake ttc_table config hit_encoder framer \
-  event_builder ttc_events ttc_maps
+  event_builder cluster_builder ttc_events ttc_maps
 PNR_RUNS := $(PNR_MACROS) column_arbiter column_tally $(PNR_UNITS) slice
 PNR_CORES ?= 3
 
