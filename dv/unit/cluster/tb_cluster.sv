@@ -1278,31 +1278,35 @@ module tb_cluster
   // Waits for an event with records in the unit and flips one bit while its
   // output is stalled, so its lists are full
   task automatic upset_event(bit pointer);
-    col_record_t recs[$];
     bit done;
     upsets_tried++;
-    for (int s = 0; s < 3; s++) add_big_shape(30 + 4 * s, 10);
-    canvas_records(recs, slot_t'($urandom));
     done = 1'b0;
-    fork
-      send_records(1'b1, 1'b0, recs);
-      begin
-        int unsigned guard;
-        guard = 0;
-        while ((current == null || current.end_out || records_held < 20) && guard < 20000) begin
-          @(negedge clk);
-          guard++;
-        end
-        if (current != null && !current.end_out) begin
-          stall_left = 200 + $urandom % 200;
-          repeat ($urandom % 100) @(negedge clk);
+    // A small event can leave before the stall, so another one is tried
+    for (int attempt = 0; attempt < 4 && !done; attempt++) begin
+      col_record_t recs[$];
+      for (int s = 0; s < 3; s++) add_big_shape(30 + 4 * s, 10);
+      while (canvas.size() < 40) add_big_shape(30 + int'($urandom % 30), $urandom % 40);
+      canvas_records(recs, slot_t'($urandom));
+      fork
+        send_records(1'b1, 1'b0, recs);
+        begin
+          int unsigned guard;
+          guard = 0;
+          while ((current == null || current.end_out || records_held < 20) && guard < 20000) begin
+            @(negedge clk);
+            guard++;
+          end
           if (current != null && !current.end_out) begin
-            deposit_upset(pointer);
-            done = 1'b1;
+            stall_left = 200 + $urandom % 200;
+            repeat ($urandom % 100) @(negedge clk);
+            if (current != null && !current.end_out) begin
+              deposit_upset(pointer);
+              done = 1'b1;
+            end
           end
         end
-      end
-    join
+      join
+    end
     if (!done) fail("upset not deposited");
   endtask
 
