@@ -940,15 +940,37 @@ sets it.
 The event's format is fixed here. In the cycle in which the builder takes an
 event from the queue it copies ``i_cluster_enable`` (CTRL bit 6, with no
 register in front) into the event's mode, and sends it as ``cluster`` on the
-header item. With the mode set, the merge runs in raster order. The pipeline
-stays as it is, but each arbiter picks the lowest column (or group) that
-still has records of the current slot and stays with it until that column
-is done, by the same per-column completion test that ends an event. An upset
-count therefore cannot hang it. A column with a count of zero is skipped
-without a wait. While the current column's FIFO holds a record of the slot
-the merge still moves one record per cycle, and truncation keeps the first
-1,024 records in raster order. With the mode clear the merge is round-robin
-as described above.
+header item. With the mode set, the merge runs in raster order. With the mode
+clear the merge is round-robin as described above.
+
+Raster order needs to know which columns have records of the slot, so next
+to the count FIFO the builder keeps a column-occupancy FIFO. Each trigger
+item pushes one bit per column, set where the column count is not zero, so
+the FIFO is 32 entries of ``REGION_COLS`` bits (3,072 flops at 96 columns).
+It is popped with the count FIFO, and when an event is taken its entry loads
+the merge's open columns. A column closes by the same test that ends an
+event: it has passed the slot and neither its head nor, while the head is
+being popped, the entry behind it holds a record of the slot. Columns with a
+count of zero never open, so they are skipped without a wait.
+
+The pipeline stays as it is, and only the requests change. In each group the
+arbiter sees the request of the lowest column that is open and not closing
+in this cycle, so the merge moves on to the next column without a gap, and
+one record per cycle leaves while the current column's FIFO holds records of
+the slot. At the group level the lowest live group is served, a group being
+live while it has an open column, a pop on its way or a record in its FIFO.
+A higher group only fills its own two-entry FIFO meanwhile. Truncation then
+keeps the first 1,024 records in raster order.
+
+The closing test does not depend on the counts, so an upset count cannot
+hang the merge. When a group has no open column left, any records of the
+slot still in its columns (those of a column whose count was upset to zero)
+are requested round-robin. They leave after every record of the lower
+columns, but can come between the records of higher groups, because a group
+that fills again after a gap is the lowest live one. The event still ends
+only when no record of the slot is left, the records merged then differ from
+the sum, and ``o_cnt_internal_error`` pulses as for any count mismatch. The
+next event loads its own open columns, so the fault stays in its event.
 
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
@@ -966,8 +988,9 @@ is not returned, because the TTC frees all slots at the end of the clear. The
 builder leaves the merge state in the first clear cycle, because in PRBS mode
 the encoder can stay stalled for the whole clear, and the slot pointer of the
 cut event would then match records of the new slot ring. The records already
-in the item FIFO still go to the encoder, which sends every word that they
-fill. The encoder drops the partial last word when the next header arrives,
+in the item FIFO go on to the cluster builder, which drops them (see Cluster
+builder), and the encoder sends every word that the records it has already
+taken fill. The encoder drops the partial last word when the next header arrives,
 because its zero fill would read as records. For example, a record in column 2,
 row 0 followed by 37 bits of fill would read as a second record in column 2,
 row 1 with only pixel 15 fired, phase 0 and ToT 0. A receiver therefore finds
@@ -1063,13 +1086,29 @@ split, and those depend on the event's records alone. The store holds the
 
 Since the store is empty when a header passes, we set the free map, the
 pointers and both tables up again at every header, so an upset in them is
-gone by the next event. A clear empties the store, the tables and the
-cluster table, but every header in the unit still goes on to the encoder, so
-an event that the event builder has already taken from the queue cannot
-vanish. After a clear the unit drops every item but a header until the next
-header, because records of the cut event can still be on their way from the
-event builder. The cut event then ends as it does in the event builder and
-the encoder, with no end item.
+gone by the next event.
+
+The unit empties itself in the first cycle of a clear: the store, the
+tables, the cluster table and the close queue, and a record or end item in
+either stage. A header in either stage stays, so every header in the unit
+still goes on to the encoder and an event that the event builder has already
+taken from the queue cannot vanish. From that cycle on, every item but a
+header is dropped at the input until the next header arrives, because
+records of a cut event can still be on their way from the event builder.
+The unit then runs on while the clear lasts, since the event builder keeps
+sending header-only events. The three-entry output FIFO is not emptied, so
+up to three items that were already in it still leave. A cluster cut there
+can end on a member with ``last`` clear, and the encoder takes the next
+header as usual. An end item that waited in the second stage for its
+event's clusters is dropped too, so that event is cut as well and, like the
+event being merged, ends without an end item.
+
+The unit holds at most 69 items: 64 records in the store, one item in each
+of the two stages, and three in the output FIFO with a read in flight. This
+is the figure that the specification adds to the 12 items of the event
+builder and the encoder under *Leaving the event queue*. A header takes
+3 cycles from the input handshake to ``o_item_valid`` when no cluster of
+the previous event is left, in both formats.
 
 The record store is the block's first memory. ``sgr_ram_1r1w`` has a write
 port and a read port with data one cycle after the read enable, and is a
@@ -1137,6 +1176,18 @@ its position against the member before it, the 4-bit neighbour code or the
 15-bit escape. Every member ends with the follow bit, which is the inverse of
 ``last``.
 
+A one-record cluster costs exactly two bits more than the same plain record
+(the split bit and the follow bit), so at the rate point, where every
+cluster lies in one region, ``encoder.smooth`` measures a record growing from
+36.52 to 38.52 bits. For clusters that cross region boundaries the saving is
+smaller than it looks, because in raster order the plain code of a record
+in the next row of the same column is already the 4-bit ``0 000``. A vertical
+pair therefore costs 3 bits more with the mode on, and the saving comes from
+members whose plain address would need one of the longer forms. On a mix of 2 x 2
+and 3 x 3 blocks and lines of up to eight pixels at random positions of a
+48 x 40 matrix, the same test measures 35.67 bits per record as clusters
+against 36.39 as plain records.
+
 Output framer
 -------------
 
@@ -1199,28 +1250,29 @@ match bits down the column and column count       11     ``d + 25``
 sum of the column counts                          1 to 4 ``d + 26``
 count FIFO, header taken                          1      ``d + 27``
 builder item FIFO                                 1      ``d + 28``
-encoder output FIFO, header at the framer         1      ``d + 29``
+cluster builder, header delay                     3      ``d + 31``
+encoder output FIFO, header at the framer         1      ``d + 32``
 ================================================= ====== ==================
 
 The column sum has ``ceil(log4(REGION_COLS))`` levels with one register each.
+The cluster builder's delay is the same in both formats.
 
 ============= ============= =============
 REGION_COLS   Sum levels    Latency
 ============= ============= =============
-4             1             29
-5 to 16       2             30
-17 to 64      3             31
-65 to 96      4             32
+4             1             32
+5 to 16       2             33
+17 to 64      3             34
+65 to 96      4             35
 ============= ============= =============
 
-At full size the budget is 32 cycles, 16 inside the limit of 48. A trigger
+At full size the budget is 35 cycles, 13 inside the limit of 48. A trigger
 that is the ``k``-th of its frame leaves the TTC ``k`` cycles later,
-and a header also waits while the encoder still holds records of the previous
-event.
-
-The cluster builder adds its fixed header delay between the builder item
-FIFO and the encoder, in both formats. That delay is not yet in the table
-above.
+and a header also waits while the encoder or the cluster builder still
+holds items of the previous event. At 4 x 4 the tests measured 32 cycles at
+every phase and position with the mode on and off (``empty_latency_4x4``
+and ``empty_latency_cluster_4x4``). Before the cluster builder was placed
+the same run gave 29. The other rows of the table are the budget.
 
 Resets and errors
 -----------------

@@ -535,23 +535,20 @@ scheduling) and the event words defined under Fine time.
   ``b(n) + 3`` or later.
 * The builder hands a stream of *items* through the cluster builder to the
   encoder: every header, every record, and one end item after the records of
-  each data event. When it takes the header of event ``n``, at most
-  ``12 + K`` items ahead of that header wait in the builder, the cluster
-  builder and the encoder, and at most 11 event words wait between the
-  encoder and the frames.
-
-``K`` is the largest number of items that the cluster builder holds at once.
-Its value is not yet fixed in this specification.
+  each data event. When it takes the header of event ``n``, at most 81
+  items ahead of that header wait in the builder, the cluster builder and
+  the encoder, and at most 11 event words wait between the encoder and the
+  frames. Of the 81 items, the cluster builder holds at most 69.
 
 The last rule bounds ``b(n)`` from below. Items are numbered in the order in
 which they reach the encoder, which in an event with format bit 1 is the
 order of the clusters. Let item ``h`` be the header of event ``n`` and let
-word ``w`` be the event word in which item ``h - 12 - K`` starts, where an
-end item counts as starting in the word of the item before it. Every event
-word before ``w`` has left the encoder by ``b(n)`` and at most 11 of them
-wait, so word ``w - 12`` was filled in cycle ``b(n) - 1`` or earlier. For
-example, if the header of event ``n`` is item 40 and item ``28 - K`` starts
-in event word 30, word 18 was filled before ``b(n)``.
+word ``w`` be the event word in which item ``h - 81`` starts, where an end
+item counts as starting in the word of the item before it. Every event word
+before ``w`` has left the encoder by ``b(n)`` and at most 11 of them wait, so
+word ``w - 12`` was filled in cycle ``b(n) - 1`` or earlier. For example, if
+the header of event ``n`` is item 100 and item 19 starts in event word 30,
+word 18 was filled before ``b(n)``.
 
 Injection and self-trigger
 --------------------------
@@ -881,11 +878,40 @@ format bit 0 the records pass the cluster builder in the order in which they
 arrive, which is free as before.
 
 The header of an event waits in the cluster builder until every cluster of
-the previous event has left, and then passes after a fixed delay. A clear
-empties the records and clusters held in the cluster builder, but every
-header that the event builder has taken still leaves. An event that has not
-sent all its records when the clear starts ends as the event being sent does
-under Clear, with fewer records than its header says.
+the previous event has left, and then passes after a fixed delay.
+
+A clear cuts every event whose records and clusters have not all left the
+cluster builder when the clear starts. Besides the event being merged, this
+can be an event whose header waits in the cluster builder, and an event
+whose end item has reached the cluster builder while some of its clusters
+have not left. Every header that the event builder has taken still leaves,
+in event order, so no event vanishes. Of the records and clusters of the cut
+events, only those that left the cluster builder before the clear and at
+most three items after its first cycle reach the encoder (see Observation
+points). Records that the event builder sends later for these events are
+dropped. A receiver then sees each cut event as under Clear: its header as
+usual, fewer records than the header says, and data words that stop at the
+last full word, so the last record can be incomplete. In
+format 0 these are records in arrival order. In format 1 every cluster that
+ends on a follow bit of 0 is whole and as the rules above give it, and the
+last cluster can end on a member whose follow bit is 1, after the first
+members of its list. The next header follows as usual, and the next event is
+coded from its start, with the address of its first record or cluster
+relative to column 0, row 0. For example, if a clear starts while the second
+member of a three-member cluster is the last item that the cluster builder
+sends, the receiver sees that cluster with two members, the second with
+follow bit 1, and then the next header.
+
+Raster order rests on the column counts that the event builder reads for an
+event, the same counts that give the header its record count. If an upset
+sets the count of a column with records to zero, the event still sends
+every record of its crossing up to 1,024, so it carries more records than
+its header says, and ``CNT_INTERNAL_ERRORS`` counts it once (see Error
+handling). The records of that column leave only after all records of the
+lower columns, but they can come between or after the records of higher
+columns, so in format 1 they can split a cluster or start clusters of their
+own that the rules would not give. Only that event is affected, and the next
+event is in raster order again.
 
 Each cluster keeps its member count. Its readout ends after that many
 members, and when the last of them is not the end of the cluster's member
@@ -1078,6 +1104,8 @@ CTRL bit 6 write and the event builder taking an event   An event taken in cycle
                                                          write decoded in ``d`` has the old format, one
                                                          taken from ``d + 2`` on the new
 Clear and a header waiting in the cluster builder        Header leaves, its event is cut by the clear
+Clear and clusters of an ended event not all sent        Event cut, its last cluster can end on a follow
+                                                         bit of 1
 Record count mismatch and cluster walk error in a cycle  Both counted, CNT_INTERNAL_ERRORS adds 2
 Clusters of one event                                    Leave in any order, each whole and exactly once
 ======================================================== ==========================================================
