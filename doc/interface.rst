@@ -95,7 +95,7 @@ i_cmd_valid 1                          in  Marks the cycle of each nibble, one c
 i_disc      REGION_COLS*REGION_ROWS*16 in  Discriminator output per pixel
 i_tdc_hit   REGION_COLS*REGION_ROWS*16 in  Conversion pulse of each pixel's fine TDC
 i_tdc_code  REGION_COLS*REGION_ROWS*16 in  Code of each pixel's last conversion,
-            *FINE_W                        valid with its pulse
+            \*FINE_W                       valid with its pulse
 o_inject    REGION_COLS*REGION_ROWS*16 out Injection pulse per pixel
 o_lane_data N_LANES*8                  out Parallel word of each lane serializer, every cycle
 =========== ========================== === ======================================================

@@ -219,9 +219,10 @@ bounds to the received stream:
   filled. A frame received in cycle ``r`` on lane ``l`` was filled in cycle
   ``r - 15 + l``, as for replies.
 * When a header is taken, the frame of the word 12 words before the word in
-  which the item ``12 + K`` places ahead starts was already filled. Items
-  are counted in the order in which they reach the encoder, and ``K`` is the
-  bound that the specification gives for the cluster builder.
+  which the item 81 places ahead starts was already filled. Items are
+  counted in the order in which they reach the encoder, and 81 is the bound
+  that the specification gives for the builder, the cluster builder and the
+  encoder together.
 * The takes come in event order, each after its event's decision cycle.
 
 The lane receiver logs every header and data word with its receive cycle and
@@ -802,6 +803,8 @@ cluster_store_full_1lane_96x4 96 x 4 corner, depth 16, one lane,   cluster_store
                               MAX_LATENCY 511, ``FINE_W`` 1
 cluster_limits_4x80           4 x 80 corner, depth 16, four lanes, cluster_limits
                               MAX_LATENCY 63, ``FINE_W`` 1
+cluster_burst_4x80            as above                             column_burst, mode on,
+                                                                   latency 63
 empty_latency_cluster_4x4     4 x 4, one lane                      empty_latency, mode on
 inject_sweep_cluster_4x4      4 x 4, one lane                      inject_sweep, mode on
 cluster_truncation_48x40      48 x 40 rate point                   cluster_truncation
@@ -822,13 +825,17 @@ headers say, and the traffic after the clears must come out exactly.
 
 The record store holds the records of one event at a time, because a header
 waits for the clusters of the event before it, so only an event of more than
-64 records fills it. cluster_store_full therefore runs at 96 x 4. It sends
-events of far-apart one-record clusters on one lane, so that closed clusters
-fill the store and hold its input, with two-region clusters arriving while
-the store is full, and fails on any split mark. Sixteen open clusters need
-more rows than eight, so cluster_limits runs at 4 x 80. It drives three
-directed patterns and then random shapes, and checks the split marks at the
-places that each pattern puts them as well as against the model:
+64 records fills it, and a build of 32 regions never can. cluster_store_full
+therefore runs at 96 x 4. It sends events of far-apart one-record clusters
+on one lane, so that closed clusters fill the store and hold its input, with
+two-region clusters arriving while the store is full, and fails on any split
+mark. An open cluster has its newest member in the column of the arriving
+record or in the column before, which hold at most ``2 REGION_ROWS - 1``
+records ahead of it, so at most that many clusters can be open. Sixteen open
+clusters therefore need more than eight rows, and cluster_limits runs at
+4 x 80. It drives three directed patterns and then random shapes, and checks
+the split marks at the places that each pattern puts them as well as against
+the model:
 
 * sixteen one-record clusters in column 0, then a record in column 1 that
   touches none of them, which closes the oldest split, and a record that
@@ -842,8 +849,9 @@ places that each pattern puts them as well as against the model:
 
 cluster_truncation sends one event with records in 1,100 regions and the
 mode on, and exactly the first 1,024 regions in raster order must arrive.
-cluster_burst is the full-size column burst with the mode on, which passes
-both open limits with every split predicted.
+The column burst with the mode on passes both open limits with every split
+predicted. cluster_burst_4x80 runs it in CI on the 4 x 80 build of
+cluster_limits, and cluster_burst_96x80 at full size.
 
 The rate point with the mode on (``make rate-cluster``, outside CI) has the
 targets of the rate point: at least 99.9% of the hits in triggered crossings
@@ -851,13 +859,30 @@ read out and no trigger dropped.
 
 The cluster builder also has its own testbench in ``dv/unit/cluster``,
 checked against a reference written from the specification. It sends random
-events of records in raster order in both formats, with input gaps, long
-output stalls that fill the store, and clears at random points, one of them
-while a header waits. Its runs are ``cluster.random``, ``cluster.stalls``,
-``cluster.limits``, ``cluster.clear``, ``cluster.plain`` and
-``cluster.upsets``. The last deposits a flip in a list pointer and one in
-the free map, and requires the readout to go on, the following events to be
-exact and the internal error to be counted.
+events of records in raster order, with input gaps, output stalls and
+occasional large events, and compares every cluster, its member order and
+its split mark. The runs in ``dv/unit/cluster/runs`` are:
+
+============== ============================================================
+Run            Traffic
+============== ============================================================
+random         2,000 events of both formats, 20% input gaps, output ready
+               80% of cycles, two resets in traffic, then rate traffic in
+               each format with the output free
+stalls         1,500 cluster-format events, output stalls of up to 800
+               cycles that fill the store
+limits         600 cluster-format events at ``FINE_W`` 6, most of them
+               large, four huge events and the directed limit patterns
+clear          2,000 events of both formats, output ready 50% of cycles,
+               clears at random points (half of them timed to meet a
+               waiting header) and three resets
+upsets         700 cluster-format events with up to 140 flips, alternately
+               in a list pointer and in the free map
+plain          2,000 plain-format events with gaps and stalls
+============== ============================================================
+
+The upsets run requires the readout to go on after each flip, the following
+events to be exact and the internal error to be counted.
 
 Parameter corners
 ~~~~~~~~~~~~~~~~~
