@@ -34,8 +34,10 @@ First review
        the frame is decoded, each with its crossing number.
      - top-level ``empty_latency_4x4``, ``empty_latency_4x8`` and the
        ``empty_latency`` runs of the parameter corners and the full size, all
-       four positions at all nine phases. They pass with a constant 29 cycles
-       at 4 x 4.
+       four positions at all nine phases. They passed with a constant 29
+       cycles at 4 x 4, and with the cluster builder in place
+       ``empty_latency_4x4`` and ``empty_latency_cluster_4x4`` pass with a
+       constant 32 cycles.
    * - After a latency increase, a clear or a reset, triggers select crossings
        that expired or were already offered, and read out as unflagged empty
        events.
@@ -540,8 +542,9 @@ the requirements and the plan worked a 2 x 2 cluster across the corner of
 four regions, a long cluster down a column, a U-shaped group that merges two
 clusters, clusters in adjacent columns, truncation in raster order and the
 mode taken per event through the plan, and these held. The cases below did
-not. None of their covering runs has yet been run against the complete
-cluster builder.
+not. The unit runs named below are those of the cluster builder's own
+testbench (``dv/unit/cluster``), and the others are top-level runs. The
+full-size run and the cluster builder proof named below have no result yet.
 
 .. list-table::
    :header-rows: 1
@@ -562,12 +565,14 @@ cluster builder.
        cluster, and they depend on the event's records alone. A store with
        no free entry holds the input. The store has 64 entries, room for the
        open limit and as much again of closed clusters.
-     - top-level ``cluster_store_full_1lane_96x4``, which fills the store
-       with closed clusters on one lane and must show no split, and
-       ``cluster_burst_96x80``, the column burst with the mode on past the
-       open limits, every split predicted by the model. The store holds one
-       event at a time, so the first run needs more than 64 regions. Neither
-       has run.
+     - ``cluster_store_full_1lane_96x4``, which fills the store with closed
+       clusters on one lane and must show no split, and
+       ``cluster_burst_4x80``, the column burst with the mode on past the
+       open limits, every split predicted by the model. Both pass. The store
+       holds one event at a time, so the first run needs more than 64
+       regions. ``cluster.stalls`` fills the store by output stalls and
+       passes. The column burst at full size is ``cluster_burst_96x80``, with
+       no result yet.
    * - Event A's clusters are still leaving on one lane when event B's
        header reaches the cluster builder and waits there. A clear then
        emptied the unit, B's header with it, and B, already out of the
@@ -576,9 +581,10 @@ cluster builder.
      - A clear empties the store, the tables and the clusters, but every
        header item in the unit passes on, and the cut event ends as an event
        cut by a clear does in the event builder.
-     - top-level ``cluster_clear_wait_4x4``, a clear while a header waits
-       behind a long event, with every event of the trigger order received.
-       Not yet run.
+     - ``cluster_clear_wait_4x4``, a clear while a header waits behind a
+       long event, with every event of the trigger order received, and
+       ``cluster.clear``, clears at random points, half of them timed to
+       meet a waiting header. Both pass.
    * - Sixteen open clusters fill the table, the oldest closes split, and a
        new record far away takes its number. A record next to the closed
        cluster then reads the old number from the row table and joins the far
@@ -587,11 +593,12 @@ cluster builder.
      - When a cluster closes or is absorbed, every row-table entry that names
        it is rewritten in the same cycle, to the surviving cluster or to a
        closed-split mark.
-     - top-level ``cluster_limits_4x80``, with sixteen open clusters and a
-       record that touches the one closed split, a record that touches a
-       cluster absorbed by a merge in ``exact_cluster_on_4x4``, and the limits
-       of ``cluster_burst_96x80``. The cluster builder proof that the plan
-       asks for is not written. Not yet run.
+     - ``cluster_limits_4x80``, with sixteen open clusters and a record
+       that touches the one closed split, a record that touches a cluster
+       absorbed by a merge in ``exact_cluster_on_4x4``, the limits in
+       ``cluster_burst_4x80`` and ``cluster.limits``. All four pass. The
+       limits of ``cluster_burst_96x80`` and the cluster builder proof have
+       no result yet.
    * - An upset in a list pointer makes a cluster's walk loop forever, or an
        upset in the free map leaks an entry for good, and the readout hangs
        until a clear.
@@ -601,7 +608,7 @@ cluster builder.
        that misses the tail counts an internal error.
      - ``cluster.upsets``, which deposits flips in a list pointer and in the
        free map of the cluster builder, with the readout going on, the next
-       events correct and the error counted. Not yet run.
+       events correct and the error counted. It passes.
    * - The plan took header bit 22 for the format and left a 5-bit event
        number, so events ``n`` and ``n + 32`` of a full 64-entry queue could
        carry the same tag and number, against the rule that kept 6 bits for
@@ -610,4 +617,7 @@ cluster builder.
      - The format is one bit in front of the records of every data event,
        and the header keeps its 6-bit event number.
      - the lane receiver of every top-level run, which decodes both formats
-       by the format bit. Not yet run with the cluster builder in place.
+       by the format bit. With the cluster builder in place it does so in
+       ``exact_cluster_on_4x4``, ``exact_cluster_off_4x4``,
+       ``exact_cluster_on_96x4``, ``exact_cluster_off_96x4``,
+       ``cluster_switch_4x4`` and ``cluster_switch_8x4_2lanes``, which pass.
