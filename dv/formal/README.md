@@ -101,6 +101,7 @@ assertion block and runs in the Verilator tests too, unless it is marked
 | Event builder | Progress within a bound once every column has passed the slot | builder.prove | `a_event_progress`, `a_progress_bound` (harness, 40 cycles) | k-induction | 4 |
 | Event builder | Every record reaches the encoder whole, with its own fine codes | builder.prove | `a_group_record`, `a_item_fifo_record`, `a_item_record` (harness) | k-induction | 4 |
 | Event builder | A merged record carries zero fine codes on the pixels that did not fire | builder.prove | `a_unfired_fine_zero`, `a_group_unfired` (harness) | k-induction | 4 |
+| Event builder | In a cluster-format event a record leaves only once every lower column has sent all of its records of the slot | builder.prove | `a_raster_lower_done`, `a_raster_order`, `a_raster_pop_lowest`, and `a_raster_lower_read`, `a_closed_read`, `a_raster_pop`, `a_group_raster` (harness) | k-induction | 4 |
 | Command decoder | No trigger while unlocked | decoder.prove | `a_frame_when_locked` | k-induction | 12 |
 | Command decoder | No trigger from a frame with a corrupted symbol | decoder.prove | `a_trigger_from_good_frame` | k-induction | 12 |
 | Command decoder | Lock after 32 good sync frames, and never after fewer | decoder.prove | `a_lock_after_sync_run`, `a_lock_needs_sync_frames` | k-induction | 12 |
@@ -364,16 +365,19 @@ except the decoder's cover task.
   follows it through the group FIFO and the item FIFO to the encoder port
   (`a_item_record`), where it must arrive with every field and code it left
   its column with. At most 12 records an event are counted, so truncation
-  never drops the watched one.
+  never drops the watched one. The record format (`i_cluster_enable`) is
+  free in every cycle, so the proof covers events of both formats in any
+  mix. At 4 columns the merge has one group of columns, so the proof checks
+  raster order within a group, and the order between groups is checked in
+  simulation only (`a_raster_group` and the top-level cluster runs).
 
   Before this, each record carried a copy of its free codes in its ToT
   fields as the reference, at FINE_W=2. A fault that moved the ToT fields and
   codes of a record together was not seen, and the merge fault that swaps
-  both for pixels 0 and 4 passed that proof (in 106 s). It failed
-  `a_item_fifo_record` with the watched record, and since the merge checks
-  that pixels without a hit carry zero codes it fails that check
-  (`a_unfired_fine_zero`) first. The watched record costs little run time, so the
-  proof runs at the product's FINE_W=4 (see Results).
+  both for pixels 0 and 4 passed that proof (in 106 s). It fails
+  `a_item_fifo_record` with the watched record. The watched record costs
+  little run time, so the proof runs at the product's FINE_W=4 (see
+  Results).
 
 A data event of the trigger control needs a selected crossing younger than V,
 which comes 33 crossings after the start, beyond the cover depth, so
@@ -415,6 +419,12 @@ or lets the ToT of pixels without a hit through. The swap of codes alone
 passed the builder proof with the codes it used first (row plus column plus
 pixel, modulo 4), the swap of codes and ToT passed it with the ToT copy, and
 the ToT fault passed the column proof with records built from slot and row.
+
+Two builder faults cover raster order. One closes a column without waiting
+for it to pass the slot, so a later record of that column would leave after
+a higher column's, and fails `a_closed_read`. The other lets every open
+column of a group ask instead of the lowest, and fails
+`a_raster_pop_lowest`.
 
 Eight faults cover the region front end, one line each. They make the marker
 step of a late pulse that starts on the marker go missing (the kind of
@@ -458,8 +468,8 @@ each with its reason. `make formal` reports them and does not fail on them.
 | ttc.prove | pass | k-induction | 4 | 146 s |
 | ttc.order | pass | k-induction | 4 | 338 s |
 | ttc.cover | all covers reached | cover | 12 | 128 s |
-| builder.prove | pass | k-induction | 4 | 189 s |
-| builder.cover | all covers reached | cover | 16 | 17 s |
+| builder.prove | pass | k-induction | 4 | 33 s |
+| builder.cover | all covers reached | cover | 16 | 3 s |
 | region_front.prove | pass | PDR | none | 19 s |
 | region_front.cover | all covers reached | cover | 32 | 91 s |
 
@@ -499,10 +509,19 @@ above predates this change.
 The merge then gained `a_unfired_fine_zero` and the harness zero codes on
 pixels without a hit, with `a_group_unfired` on the group FIFO. With that,
 `run_formal.py builder` passed the proof in 228 s and the cover in 15 s of
-wall time at a load of about 15. Three builder faults now fail the new
-checks first: the first column's codes for a whole group fail
-`a_group_unfired`, and both swaps of pixels 0 and 4 fail
-`a_unfired_fine_zero`, so their rows name those.
+wall time at a load of about 15. Three builder faults then failed the new
+checks first: the first column's codes for a whole group failed
+`a_group_unfired`, and both swaps of pixels 0 and 4 failed
+`a_unfired_fine_zero`.
+
+The builder proof then got a free record format and the raster order checks
+of cluster-format events, and `faults.tsv` two raster faults. The builder
+tasks and faults were run again. The proof passed in 33 s and the
+cover, which now also reaches a cluster-format event with two records
+(`c_raster_event`), in 3 s, and the table of all tasks gives these
+times. All ten builder faults failed their proof on the named property. The
+two swaps of pixels 0 and 4 now fail `a_item_fifo_record` first, and their
+rows name it.
 
 The bounded trigger control task then left `make formal` (see Proofs), its
 harness got named widths, and the region front end proof came in. Only the
