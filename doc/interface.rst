@@ -882,30 +882,29 @@ the previous event has left, and then passes after a fixed delay.
 
 A clear cuts every event whose records and clusters have not all left the
 cluster builder when the clear starts. Besides the event being merged, this
-can be an event whose header waits in the cluster builder, and an event
-whose end item has reached the cluster builder while some of its clusters
-have not left. Every header that the event builder has taken still leaves,
-in event order, so no event vanishes. Of the records and clusters of the cut
-events, only those that left the cluster builder before the clear and at
-most three items after its first cycle reach the encoder (see Observation
-points). Records that the event builder sends later for these events are
-dropped. A receiver then sees each cut event as under Clear: its header as
-usual, fewer records than the header says, and data words that stop at the
-last full word, so the last record can be incomplete. In
-format 0 these are records in arrival order. In format 1 every cluster that
-ends on a follow bit of 0 is whole and as the rules above give it, and the
-last cluster can end on a member whose follow bit is 1, after the first
-members of its list. The next header follows as usual, and the next event is
-coded from its start, with the address of its first record or cluster
-relative to column 0, row 0. For example, if a clear starts while the second
-member of a three-member cluster is the last item that the cluster builder
-sends, the receiver sees that cluster with two members, the second with
-follow bit 1, and then the next header.
+can be an event whose header waits in the cluster builder, and an event whose
+end item has reached the cluster builder while some of its clusters have not
+left. Every header that the event builder has taken still leaves, in event
+order, so no event vanishes. Of the records and clusters of the cut events,
+only those that left the cluster builder before the clear started and at most
+three more items reach the encoder (see Observation points). Records that the
+event builder sends later for these events are dropped. A receiver then sees
+each cut event as under Clear: its header as usual, fewer records than the
+header says, and data words that stop at the last full word, so the last
+record can be incomplete. In format 0 these are records in arrival order. In
+format 1 every cluster that ends on a follow bit of 0 is whole and as the
+rules above give it, and the last cluster can end on a member whose follow bit
+is 1, after the first members of its list. The next header follows as usual,
+and the next event is coded from its start, with the address of its first
+record or cluster relative to column 0, row 0. For example, if the cluster
+builder has sent the first two members of a three-member cluster when a clear
+cuts its event, the receiver sees at most those two members of the cluster,
+the second with follow bit 1, and then the next header.
 
 Raster order rests on the column counts that the event builder reads for an
 event, the same counts that give the header its record count. If an upset
 sets the count of a column with records to zero, the event still sends
-every record of its crossing up to 1,024, so it carries more records than
+every record of its crossing up to 1,024, so it can carry more records than
 its header says, and ``CNT_INTERNAL_ERRORS`` counts it once (see Error
 handling). The records of that column leave only after all records of the
 lower columns, but they can come between or after the records of higher
