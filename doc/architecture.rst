@@ -943,34 +943,36 @@ register in front) into the event's mode, and sends it as ``cluster`` on the
 header item. With the mode set, the merge runs in raster order. With the mode
 clear the merge is round-robin as described above.
 
-Raster order needs to know which columns have records of the slot, so next
-to the count FIFO the builder keeps a column-occupancy FIFO. Each trigger
-item pushes one bit per column, set where the column count is not zero, so
-the FIFO is 32 entries of ``REGION_COLS`` bits (3,072 flops at 96 columns).
-It is popped with the count FIFO, and when an event is taken its entry loads
-the merge's open columns. A column closes by the same test that ends an
-event: it has passed the slot and neither its head nor, while the head is
-being popped, the entry behind it holds a record of the slot. Columns with a
-count of zero never open, so they are skipped without a wait.
+Raster order needs to know which columns have records of the slot, so next to
+the count FIFO the builder keeps a column-occupancy FIFO. Every set of column
+counts pushes one bit per column, set where the count is not zero, as it
+enters the sum tree. Like the count FIFO it has one entry per slot, 32 entries
+of ``REGION_COLS`` bits (3,072 flops at 96 columns). It is popped with the
+count FIFO, and when an event is taken its entry loads the merge's open
+columns. A column closes by the same test that ends an event, once it has
+passed the slot and neither its head nor, while the head is being popped, the
+entry behind it holds a record of the slot. Columns with a count of zero never
+open, so they are skipped without a wait.
 
 The pipeline stays as it is, and only the requests change. In each group the
-arbiter sees the request of the lowest column that is open and not closing
-in this cycle, so the merge moves on to the next column without a gap, and
-one record per cycle leaves while the current column's FIFO holds records of
-the slot. At the group level the lowest live group is served, a group being
-live while it has an open column, a pop on its way or a record in its FIFO.
-A higher group only fills its own two-entry FIFO meanwhile. Truncation then
+arbiter sees the request of the lowest column that is open and not closing in
+this cycle, so the merge moves on to the next column without a gap, and one
+record per cycle leaves while the current column's FIFO holds records of the
+slot. At the group level the lowest live group is served, a group being live
+while it has an open column, a pop on its way or a record in its FIFO. A
+higher group only fills its own two-entry FIFO meanwhile. Truncation then
 keeps the first 1,024 records in raster order.
 
-The closing test does not depend on the counts, so an upset count cannot
-hang the merge. When a group has no open column left, any records of the
-slot still in its columns (those of a column whose count was upset to zero)
-are requested round-robin. They leave after every record of the lower
-columns, but can come between the records of higher groups, because a group
-that fills again after a gap is the lowest live one. The event still ends
-only when no record of the slot is left, the records merged then differ from
-the sum, and ``o_cnt_internal_error`` pulses as for any count mismatch. The
-next event loads its own open columns, so the fault stays in its event.
+The closing test does not depend on the counts, so an upset count cannot hang
+the merge. When a group has no open column left, any records of the slot still
+in its columns (those of a column whose count was upset to zero) are requested
+round-robin. They leave after every record of the lower columns and of the
+other columns of their group, and can come between the records of higher
+groups, because a group that fills again after a gap is again the lowest live
+one. The event still ends only when no record of the slot is left, the records
+merged then differ from the sum, and ``o_cnt_internal_error`` pulses as for
+any count mismatch. The next event loads its own open columns, so the fault
+stays in its event.
 
 The event ends when all columns have passed its slot and, in the cycle
 before, no column head held a record of the slot, no pop was on its way and
@@ -990,15 +992,15 @@ the encoder can stay stalled for the whole clear, and the slot pointer of the
 cut event would then match records of the new slot ring. The records already
 in the item FIFO go on to the cluster builder, which drops them (see Cluster
 builder), and the encoder sends every word that the records it has already
-taken fill. The encoder drops the partial last word when the next header arrives,
-because its zero fill would read as records. For example, a record in column 2,
-row 0 followed by 37 bits of fill would read as a second record in column 2,
-row 1 with only pixel 15 fired, phase 0 and ToT 0. A receiver therefore finds
-the records of a cut event up to the next header, and the last of them can be
-incomplete. While clear
-is high the builder pops and drops every column record (which covers the
-cycles before the columns see the clear), flushes the sum pipeline, the count
-FIFO and the group FIFOs, and treats each event it takes as header-only.
+taken fill. The encoder drops the partial last word when the next header
+arrives, because its zero fill would read as records. For example, a record in
+column 2, row 0 followed by 37 bits of fill would read as a second record in
+column 2, row 1 with only pixel 15 fired, phase 0 and ToT 0. A receiver
+therefore finds the records of a cut event up to the next header, and the last
+of them can be incomplete. While clear is high the builder pops and drops
+every column record (which covers the cycles before the columns see the
+clear), flushes the sum pipeline, the count and occupancy FIFOs and the
+group FIFOs, and treats each event it takes as header-only.
 
 In PRBS mode (``i_hold``, CTRL bit 2) the builder takes no event, so every
 event keeps its queue entry and its slot. The input is registered, so
@@ -1088,20 +1090,20 @@ Since the store is empty when a header passes, we set the free map, the
 pointers and both tables up again at every header, so an upset in them is
 gone by the next event.
 
-The unit empties itself in the first cycle of a clear: the store, the
-tables, the cluster table and the close queue, and a record or end item in
-either stage. A header in either stage stays, so every header in the unit
-still goes on to the encoder and an event that the event builder has already
-taken from the queue cannot vanish. From that cycle on, every item but a
-header is dropped at the input until the next header arrives, because
-records of a cut event can still be on their way from the event builder.
-The unit then runs on while the clear lasts, since the event builder keeps
-sending header-only events. The three-entry output FIFO is not emptied, so
-up to three items that were already in it still leave. A cluster cut there
-can end on a member with ``last`` clear, and the encoder takes the next
-header as usual. An end item that waited in the second stage for its
-event's clusters is dropped too, so that event is cut as well and, like the
-event being merged, ends without an end item.
+The unit empties itself in the first cycle of a clear: the store, the tables,
+the cluster table and the close queue, and a record or end item in either
+stage. A header in either stage stays, so every header in the unit still goes
+on to the encoder and an event that the event builder has already taken from
+the queue cannot vanish. From that cycle on, every item but a header is
+dropped at the input until the next header arrives, because records of a cut
+event can still be on their way from the event builder. The unit then runs on
+while the clear lasts, since the event builder keeps sending header-only
+events. The three-entry output FIFO is not emptied, so up to three items that
+were already in it still leave. A cluster cut by the clear can therefore end
+on a member with ``last`` clear, and the encoder takes the next header as
+usual. An end item that waited in the second stage for its event's clusters is
+dropped too, so that event is cut as well and, like the event being merged,
+ends without an end item.
 
 The unit holds at most 69 items: 64 records in the store, one item in each
 of the two stages, and three in the output FIFO with a read in flight. This
@@ -1177,14 +1179,14 @@ its position against the member before it, the 4-bit neighbour code or the
 ``last``.
 
 A one-record cluster costs exactly two bits more than the same plain record
-(the split bit and the follow bit), so at the rate point, where every
-cluster lies in one region, ``encoder.smooth`` measures a record growing from
-36.52 to 38.52 bits. For clusters that cross region boundaries the saving is
-smaller than it looks, because in raster order the plain code of a record
-in the next row of the same column is already the 4-bit ``0 000``. A vertical
-pair therefore costs 3 bits more with the mode on, and the saving comes from
-members whose plain address would need one of the longer forms. On a mix of 2 x 2
-and 3 x 3 blocks and lines of up to eight pixels at random positions of a
+(the split bit and the follow bit), so at the rate point, where every cluster
+lies in one region, ``encoder.smooth`` measures a record growing from 36.52 to
+38.52 bits. For clusters that cross region boundaries the saving is smaller
+than it looks, because in raster order the plain code of a record in the next
+row of the same column is already the 4-bit ``0 000``. A vertical pair
+therefore costs 3 bits more with the mode on, and the saving comes from
+members whose plain address would need one of the longer forms. On a mix of 2
+x 2 and 3 x 3 blocks and lines of up to eight pixels at random positions of a
 48 x 40 matrix, the same test measures 35.67 bits per record as clusters
 against 36.39 as plain records.
 
