@@ -21,12 +21,9 @@ package sgr_tb_pkg;
   // Widest fine-time code of the parameter range
   localparam int unsigned TB_FINE_W_MAX = 6;
 
-  // Items that the cluster builder can hold at once, K of the bound on the
-  // items ahead of a header taken from the event queue. The specification
-  // does not fix K yet, so this is a bound well above the store of 64
-  // records and the headers and end items beside it, which only widens the
-  // cycles that the model allows for a take.
-  localparam int CLUSTER_ITEMS_HELD = 96;
+  // Items that the cluster builder can hold at once, as Leaving the event
+  // queue gives them
+  localparam int CLUSTER_ITEMS_HELD = 69;
 
   // Items and event words ahead of a header taken from the event queue, at
   // most

@@ -426,7 +426,7 @@ module sgr_hit_encoder
     // The follow bit rides at the end of the fine field, so stage 3 places it
     // with the same shift and no extra length term
     if (s2_cluster_r) begin
-      fine = fine | ({s2_follows_r, FINE_CODE_W'(0)} >> fine_length);
+      fine = fine | ((FINE_FIELD_W'(s2_follows_r) << (FINE_FIELD_W - 1)) >> fine_length);
       fine_length = fine_length + 1'b1;
     end
   end

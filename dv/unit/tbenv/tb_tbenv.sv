@@ -676,7 +676,7 @@ module tb_tbenv;
   endfunction
 
   function automatic void encode_record(inout bitq_t bits, input int unsigned prev_col, input int unsigned prev_row,
-                                        input tb_record_t record, input bit fine = 1'b0);
+                                        input tb_record_t record, input bit fine = 1'b0, input int split = -1);
     bit [15:0] h;
     bit [15:0] half_mask;
     bit [15:0] pair_mask;
@@ -698,6 +698,18 @@ module tb_tbenv;
       put(bits, record.row, 7);
     end
 
+    if (split >= 0) bits.push_back(split != 0);
+    encode_body(bits, record, fine);
+  endfunction
+
+  function automatic void encode_body(inout bitq_t bits, input tb_record_t record, input bit fine);
+    bit [15:0] h;
+    bit [15:0] half_mask;
+    bit [15:0] pair_mask;
+    bit [15:0] row_mask;
+    bit same_phase;
+    int unsigned first_phase;
+    bit any;
     h = record.hitmap;
     put_node(bits, h, 16'h00FF, 16'hFF00);
     for (int half = 0; half < 2; half++) begin
@@ -756,6 +768,7 @@ module tb_tbenv;
     tb_link_frame_t frame;
     bit [63:0] word;
     int unsigned words;
+    if (ev.record_count != 0) bits.push_front(ev.clustered);
     frame.sync = 2'b10;
     frame.payload = header_word(ev);
     u_tx.words.push_back(frame);
@@ -842,11 +855,79 @@ module tb_tbenv;
     if (cut && records < 3) records = 3;
     ev = random_header(records);
     ev.fine = 1'($urandom_range(0, 1));
+    ev.clustered = records != 0 && $urandom_range(0, 1) == 1;
     expected = ev;
     keep = cut ? $urandom_range(0, records - 2) : records;
     keep_bits = 0;
     prev_col = 0;
     prev_row = 0;
+    if (ev.clustered) begin
+      int unsigned first_col = 0;
+      int unsigned first_row = 0;
+      int unsigned left = 0;
+      tb_cluster_t cl;
+      tb_cluster_t cls[$];
+      for (int i = 0; i < records; i++) begin
+        if (left == 0) begin
+          left = $urandom_range(0, 3) == 0 ? $urandom_range(1, 9) : 1;
+          if (left > records - i) left = records - i;
+          record = random_record(first_col, first_row, ev.fine);
+          cl.first = i;
+          cl.size = left;
+          cl.split = 1'($urandom_range(0, 1));
+          cls.push_back(cl);
+          encode_record(bits, first_col, first_row, record, ev.fine, cl.split);
+          first_col = record.col;
+          first_row = record.row;
+        end else begin
+          int unsigned code;
+          int dcs[8];
+          int drs[8];
+          int nc;
+          int nr;
+          dcs = '{0, 1, 1, 1, 0, -1, -1, -1};
+          drs = '{1, -1, 0, 1, -1, -1, 0, 1};
+          code = $urandom_range(0, 7);
+          nc = int'(prev_col) + dcs[code];
+          nr = int'(prev_row) + drs[code];
+          record = random_record(prev_col, prev_row, ev.fine);
+          if ($urandom_range(0, 3) != 0 && nc >= 0 && nr >= 0 && nc < 96 && nr < 80) begin
+            record.col = nc;
+            record.row = nr;
+            put(bits, 0, 1);
+            put(bits, code, 3);
+          end else begin
+            do begin
+              record.col = $urandom_range(0, 95);
+              record.row = $urandom_range(0, 79);
+            end while (record.col + 1 >= prev_col && record.col <= prev_col + 1 && record.row + 1 >= prev_row &&
+                       record.row <= prev_row + 1);
+            put(bits, 1, 1);
+            put(bits, record.col, 7);
+            put(bits, record.row, 7);
+          end
+          encode_body(bits, record, ev.fine);
+        end
+        left--;
+        bits.push_back(left != 0);
+        all.push_back(record);
+        ends.push_back(bits.size() + 1);
+        if (i < keep) keep_bits = bits.size() + 1;
+        prev_col = record.col;
+        prev_row = record.row;
+      end
+      keep_words = cut ? (keep_bits + 63) / 64 : 32'hFFFF_FFFF;
+      foreach (all[i]) if (!cut || ends[i] <= 64 * keep_words) expected.records.push_back(all[i]);
+      foreach (cls[k]) begin
+        if (cls[k].first >= expected.records.size()) break;
+        cl = cls[k];
+        if (cl.first + cl.size > expected.records.size()) cl.size = expected.records.size() - cl.first;
+        expected.clusters.push_back(cl);
+      end
+      send_event_bits(ev, bits, keep_words);
+      expected_events.push_back(expected);
+      return;
+    end
     for (int i = 0; i < records; i++) begin
       record = random_record(prev_col, prev_row, ev.fine);
       encode_record(bits, prev_col, prev_row, record, ev.fine);
@@ -859,9 +940,12 @@ module tb_tbenv;
       prev_row = record.row;
     end
     // a cut event keeps every record that ends inside the words that went out
-    keep_words = cut ? (keep_bits + 63) / 64 : 32'hFFFF_FFFF;
+    keep_words = cut ? (keep_bits + 64) / 64 : 32'hFFFF_FFFF;
     foreach (all[i]) begin
-      if (!cut || ends[i] <= 64 * keep_words) expected.records.push_back(all[i]);
+      if (!cut || ends[i] + 1 <= 64 * keep_words) begin
+        expected.records.push_back(all[i]);
+        expected.clusters.push_back('{first: expected.records.size() - 1, size: 1, split: 1'b0});
+      end
     end
     send_event_bits(ev, bits, keep_words);
     expected_events.push_back(expected);
@@ -887,6 +971,12 @@ module tb_tbenv;
         fail($sformatf("%s: event header %016h with %0d records, sent %016h with %0d", context_name,
                        header_word(seen), seen.records.size(), header_word(want), want.records.size()));
         continue;
+      end
+      if (want.record_count != 0 && seen.records.size() != 0 && seen.clustered != want.clustered)
+        fail($sformatf("%s: format %0d, sent %0d", context_name, seen.clustered, want.clustered));
+      if (seen.clusters != want.clusters) begin
+        fail($sformatf("%s: %0d clusters, sent %0d (clustered %0d)", context_name, seen.clusters.size(),
+                       want.clusters.size(), want.clustered));
       end
       foreach (want.records[i]) begin
         if (!same_record(seen.records[i], want.records[i])) begin
@@ -961,9 +1051,32 @@ module tb_tbenv;
     send_event_bits(ev, bits, 32'hFFFF_FFFF);
     ev.records.push_back(first);
     ev.records.push_back(second);
+    ev.clusters.push_back('{first: 0, size: 1, split: 1'b0});
+    ev.clusters.push_back('{first: 1, size: 1, split: 1'b0});
     expected_events.push_back(ev);
     drain();
     compare_events("worked example");
+
+    // Cluster format: first at 3/9 split, then 3/10 by neighbour code 000,
+    // then 5/2 by escape, in one cluster
+    bits = literal("10 010 0001001  1  10 10 10 10  0 0000  0001  1");
+    bits = {bits, literal("0 000  10 10 10 10  0 0000  0001  1")};
+    bits = {bits, literal("1 0000101 0000010  10  11  0 0  0 10  0 0100  0011 1100  0")};
+    ev = random_header(3);
+    ev.clustered = 1'b1;
+    send_event_bits(ev, bits, 32'hFFFF_FFFF);
+    ev.records.delete();
+    ev.clusters.delete();
+    ev.records.push_back(first);
+    first.row = 10;
+    ev.records.push_back(first);
+    ev.records.push_back(second);
+    ev.clusters.push_back('{first: 0, size: 3, split: 1'b1});
+    expected_events.push_back(ev);
+    drain();
+    compare_events("cluster example");
+    if (u_rx.errors != 0) fail($sformatf("cluster example: %s", u_rx.last_error));
+    first.row = 9;
 
     // The same records with fine codes, pixel 0 all ones, pixel 5 code 1 and
     // pixel 6 code 2 when FINE_W allows
@@ -989,6 +1102,8 @@ module tb_tbenv;
     send_event_bits(ev, bits, 32'hFFFF_FFFF);
     ev.records.push_back(first);
     ev.records.push_back(second);
+    ev.clusters.push_back('{first: 0, size: 1, split: 1'b0});
+    ev.clusters.push_back('{first: 1, size: 1, split: 1'b0});
     expected_events.push_back(ev);
     drain();
     compare_events("worked example with fine codes");
@@ -1062,6 +1177,35 @@ module tb_tbenv;
     expect_rx_error("non-zero fill", literal("0 000  10101010  0 0001  0001  0000 1"), 1);
     expect_rx_error("row outside the matrix", literal("10 000 1100100  10101010  0 0001  0001"), 1);
     expect_rx_error("stray data word", literal("1"), 0);
+    begin
+      tb_event_t cev;
+      int unsigned eb;
+      bitq_t cbits;
+      cbits = literal("0 000 0 10101010 0 0001 0001 1 1 0000000 0000010 10101010 0 0001 0001 0");
+      eb = u_rx.errors;
+      cev = random_header(2);
+      cev.clustered = 1'b1;
+      send_event_bits(cev, cbits, 32'hFFFF_FFFF);
+      drain();
+      if (u_rx.errors != eb + 1) fail("escape for a neighbour not flagged");
+      u_rx.events.delete();
+      cbits = literal("0 000 0 10101010 0 0001 0001 1");
+      eb = u_rx.errors;
+      cev = random_header(1);
+      cev.clustered = 1'b1;
+      send_event_bits(cev, cbits, 32'hFFFF_FFFF);
+      drain();
+      if (u_rx.errors != eb + 1) fail("follow bit on the last record not flagged");
+      u_rx.events.delete();
+      cbits = literal("0 000 0 10101010 0 0001 0001 1 0 101 10101010 0 0001 0001 0");
+      eb = u_rx.errors;
+      cev = random_header(2);
+      cev.clustered = 1'b1;
+      send_event_bits(cev, cbits, 32'hFFFF_FFFF);
+      drain();
+      if (u_rx.errors != eb + 1) fail("neighbour code off the matrix not flagged");
+      u_rx.events.delete();
+    end
     expect_fine_mismatch("fine flag set, field missing", 1'b1, 1'b0);
     expect_fine_mismatch("fine flag clear, field present", 1'b0, 1'b1);
 
