@@ -5,9 +5,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 15
 
 [engines]
 bmc: smtbmc bitwuzla

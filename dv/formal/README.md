@@ -440,6 +440,85 @@ lists all four covers as unreached and writes a trace for each one that was
 reached, so the script checks only that some cover was missed. The fault
 that never raises the lock loss leaves three traces.
 
+## Cluster builder
+
+`cluster.bmc` checks `sgr_cluster_builder` with its row, table and store units
+and the RAM wrapper, at REGION_ROWS=4 with records in columns 0 to 3 and
+FINE_W=1. The store (64 entries), the open limits (32 records, 16 clusters)
+and the 18 cluster numbers are at full size, because they are package
+constants and the unit has no parameters for them. The harness sends events
+as the event builder does: a header, records in raster order with at least
+one fired pixel and the event's slot, and an end item. Clears, stalls of the
+encoder side and the header and hitmap contents are free. Records carry
+zero phases, ToT and fine codes to keep the payload small, so a record is
+told apart by its place and hitmap. Reset is only in the first cycle.
+
+The task is bounded at 14 cycles and the cover runs to 15. The unit's own
+assertion blocks are read with `SYNTHESIS` defined, so only the harness
+assertions are checked. With
+the table and store invariants of the unit in the task, 13 cycles took
+238 s against 72 s without them, and `sgr_cluster_builder.sv` does not
+elaborate with `-D FORMAL` because `a_item_hold` (`|=>`, `$stable`) and
+`a_no_ready_in_reset` (`|->`) have no one-expression twin. We did not write a
+k-induction or PDR proof of this unit. The watched record would need the
+list structure of the store as an invariant (each open and closed cluster a
+chain of exactly its member count from head to tail, and the free map the
+complement of all chains), and with a 64-entry store and 18 cluster numbers
+that is out of reach of the solvers we have in the CI budget.
+
+A clear cuts the event whose header was taken last and every earlier event
+still in the unit. The checks that follow an event are
+relaxed for a cut event, and the header checks are not.
+
+| Property | Assertions (harness) |
+|---|---|
+| Output items come as header, records, end, and only a cut event may miss its end | `a_out_kind`, `a_out_header`, `a_out_in_event` |
+| No header is lost, duplicated or reordered, clear included, and at most 5 wait in the unit | `a_header_order` (watched header), `a_headers_held`, `a_drained` |
+| No record is lost or duplicated | `a_no_extra_record`, `a_records_balance` (per-event balance), `a_watched_record`, `a_watched_left` (watched record) |
+| A record leaves unchanged, with its event's slot | `a_watched_record` |
+| Every cluster leaves whole, its members together, `first` on the first and `last` on the last, one split mark | `a_mark_first`, `a_mark_split`, `a_cluster_closed`, `a_plain_marks` |
+| Two touching records of one event leave in one cluster unless the later one is marked split | `a_touching_joined` (watched pair, touch computed from pixel coordinates) |
+| The list walk never misses its tail | `a_no_walk_error` |
+| With the input closed, idle and the output ready, the unit empties within a cycle per record it holds plus 8 | `a_drained` |
+
+`cluster.cover` reaches a two-member cluster leaving (`c_merge`, cycle 13),
+the end of an event with a touching watched pair (`c_pair_joined`, 14) and
+a watched header leaving after a clear (`c_header_after_clear`, 5).
+
+What the depth leaves out: a cluster-format event whose clusters leave within
+14 cycles has at most three records, so neither open limit is reached and no split mark is
+set, and the store never fills. A merge of three or four clusters, the
+close of an open cluster two columns behind while records of a later column
+are written, and the row-table rewrite after a merge are within reach only
+in short events. The touch check runs one way (touching records share a
+cluster), so a cluster that wrongly joins records that do not touch is not
+caught. These cases are left to the unit and top-level tests.
+
+Five planted faults are in `faults.tsv`: a dropped list link on a join, a
+header or end item passed while clusters are still in the store, a free map
+that does not mark a written entry (so the entry is given out twice), a
+waiting header removed by a clear, and every walked record marked first.
+The link fault is caught by `a_no_walk_error`, which fires when the walk
+ends off the tail. A dropped link of the oldest cluster on a prepared merge
+of two clusters fails `a_no_walk_error` only at cycle 15 (566 s with the
+trace), past the depth, so it is not in the table. Three records are
+needed for such a merge, and their cluster is out at cycle 13 at the
+earliest.
+
+Results of `run_formal.py --jobs 2 cluster` and
+`run_formal.py --faults --jobs 2 cluster` on the committed harness, at a load
+of 5 to 7 on the 8-core development machine:
+
+| Run | Result | Wall time |
+|---|---|---|
+| cluster.bmc | pass to 14 cycles | 140 s |
+| cluster.cover | all three covers reached | 142 s |
+| planted faults | 5 of 5 caught on the named assertion, all in the base case (FAIL) | 21 s to 191 s each, 281 s in all |
+
+The same harness also passed 15 cycles (steps 0 to 14) in a run that was
+stopped in its sixteenth step after 6 minutes, so 16 cycles is too slow for
+`make formal`.
+
 ## Known failures
 
 `known_failures` lists proofs that fail on the design as it stands, one line
