@@ -72,6 +72,8 @@ module sgr_formal_cluster
   assume property (@(posedge i_clk) i_rst_n == !init_r);
 
   // Input side
+  logic clear_last_r;
+  logic clear_start;
   logic take;
   logic take_header;
   logic take_record;
@@ -87,16 +89,20 @@ module sgr_formal_cluster
   event_t cut_upto_r;
   logic cut_valid_r;
 
+  // The unit empties in the first cycle of a clear and then runs on, as the
+  // event builder sends header-only events while the clear lasts
+  assign clear_start = i_clear && !clear_last_r;
   assign take = i_item_valid && o_item_ready;
   assign take_header = take && i_item.kind == ENC_HEADER;
   assign take_record = take && i_item.kind == ENC_RECORD;
   assign take_end = take && i_item.kind == ENC_END;
 
   // A record or end item counts unless a clear since its header dropped it
-  assign counted = !i_clear && !cut_input_r;
+  assign counted = !clear_start && !cut_input_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      clear_last_r <= 1'b0;
       in_event_r <= 1'b0;
       cut_input_r <= 1'b0;
       have_record_r <= 1'b0;
@@ -107,7 +113,8 @@ module sgr_formal_cluster
       cut_upto_r <= '0;
       cut_valid_r <= 1'b0;
     end else begin
-      if (i_clear) begin
+      clear_last_r <= i_clear;
+      if (clear_start) begin
         cut_upto_r  <= headers_in_r;
         cut_valid_r <= 1'b1;
       end
@@ -118,7 +125,7 @@ module sgr_formal_cluster
         event_slot_r <= i_item.record.slot;
         headers_in_r <= headers_in_r + 1'b1;
       end else begin
-        if (i_clear) begin
+        if (clear_start) begin
           cut_input_r <= 1'b1;
         end
         if (take_end) begin
@@ -144,7 +151,7 @@ module sgr_formal_cluster
   assume property (@(posedge i_clk) !i_item_valid || i_item.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
   m_header_between_events :
   assume property (@(posedge i_clk)
-    !(i_item_valid && i_item.kind == ENC_HEADER) || !in_event_r || cut_input_r || i_clear);
+    !(i_item_valid && i_item.kind == ENC_HEADER) || !in_event_r || cut_input_r || clear_start);
   m_item_in_event :
   assume property (@(posedge i_clk) !(i_item_valid && i_item.kind != ENC_HEADER) || in_event_r);
 
@@ -207,7 +214,7 @@ module sgr_formal_cluster
       end else if (take_record && counted) begin
         records_in_r[in_index] <= records_in_r[in_index] + 1'b1;
       end
-      if (i_clear) begin
+      if (clear_start) begin
         held_r <= '0;
       end else begin
         held_r <= held_r + count_t'(take_record && counted)
