@@ -466,8 +466,9 @@ chain of exactly its member count from head to tail, and the free map the
 complement of all chains), and with a 64-entry store and 18 cluster numbers
 that is out of reach of the solvers we have in the CI budget.
 
-A clear cuts the event whose header was taken last and every earlier event
-still in the unit. The checks that follow an event are
+The unit empties in the first cycle of a clear and then runs on, so the
+first cycle of a clear cuts the event whose header was taken last and every
+earlier event still in the unit. The checks that follow an event are
 relaxed for a cut event, and the header checks are not.
 
 | Property | Assertions (harness) |
@@ -507,13 +508,13 @@ earliest.
 
 Results of `run_formal.py --jobs 2 cluster` and
 `run_formal.py --faults --jobs 2 cluster` on the committed harness, at a load
-of 5 to 7 on the 8-core development machine:
+of 5 to 8 on the 8-core development machine:
 
 | Run | Result | Wall time |
 |---|---|---|
-| cluster.bmc | pass to 14 cycles | 140 s |
-| cluster.cover | all three covers reached | 142 s |
-| planted faults | 5 of 5 caught on the named assertion, all in the base case (FAIL) | 21 s to 191 s each, 281 s in all |
+| cluster.bmc | pass to 14 cycles | 148 s |
+| cluster.cover | all three covers reached | 116 s |
+| planted faults | 5 of 5 caught on the named assertion, all in the base case (FAIL) | 20 s to 204 s each, 295 s in all |
 
 The same harness also passed 15 cycles (steps 0 to 14) in a run that was
 stopped in its sixteenth step after 6 minutes, so 16 cycles is too slow for
