@@ -11,16 +11,16 @@ module sgr_formal_cluster
     parameter int unsigned REGION_ROWS = 4,
     parameter int unsigned REGION_COLS = 4
 ) (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic                                     i_clear,
-    input logic                                     i_item_valid,
-    input enc_item_t                                i_item,
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic                                      i_clear,
+    input logic                                      i_item_valid,
+    input enc_item_t                                 i_item,
     input logic      [REGION_PIXELS-1:0][FINE_W-1:0] i_item_fine,
-    input logic                                     i_item_ready,
-    input logic                                     i_watch,
-    input logic                                     i_watch_pair,
-    input logic                                     i_watch_header
+    input logic                                      i_item_ready,
+    input logic                                      i_watch,
+    input logic                                      i_watch_pair,
+    input logic                                      i_watch_header
 );
 
   localparam int unsigned EVENT_W = 8;
@@ -35,12 +35,12 @@ module sgr_formal_cluster
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [REGION_PIXELS-1:0][FINE_W-1:0] fine_t;
 
-  logic o_item_ready;
-  logic o_item_valid;
-  enc_item_t o_item;
-  fine_t o_item_fine;
-  cluster_mark_t o_item_mark;
-  logic o_cnt_internal_error;
+  logic unit_ready;
+  logic out_valid;
+  enc_item_t out_item;
+  fine_t out_fine;
+  cluster_mark_t out_mark;
+  logic walk_error;
 
   sgr_cluster_builder #(
       .FINE_W     (FINE_W),
@@ -52,13 +52,13 @@ module sgr_formal_cluster
       .i_item_valid        (i_item_valid),
       .i_item              (i_item),
       .i_item_fine         (i_item_fine),
-      .o_item_ready        (o_item_ready),
-      .o_item_valid        (o_item_valid),
-      .o_item              (o_item),
-      .o_item_fine         (o_item_fine),
-      .o_item_mark         (o_item_mark),
+      .o_item_ready        (unit_ready),
+      .o_item_valid        (out_valid),
+      .o_item              (out_item),
+      .o_item_fine         (out_fine),
+      .o_item_mark         (out_mark),
       .i_item_ready        (i_item_ready),
-      .o_cnt_internal_error(o_cnt_internal_error)
+      .o_cnt_internal_error(walk_error)
   );
 
   logic init_r = 1'b1;
@@ -92,7 +92,7 @@ module sgr_formal_cluster
   // The unit empties in the first cycle of a clear and then runs on, as the
   // event builder sends header-only events while the clear lasts
   assign clear_start = i_clear && !clear_last_r;
-  assign take = i_item_valid && o_item_ready;
+  assign take = i_item_valid && unit_ready;
   assign take_header = take && i_item.kind == ENC_HEADER;
   assign take_record = take && i_item.kind == ENC_RECORD;
   assign take_end = take && i_item.kind == ENC_END;
@@ -196,13 +196,13 @@ module sgr_formal_cluster
   count_t cluster_id;
   logic out_cut;
 
-  assign pop = o_item_valid && i_item_ready;
-  assign pop_header = pop && o_item.kind == ENC_HEADER;
-  assign pop_record = pop && o_item.kind == ENC_RECORD;
-  assign pop_end = pop && o_item.kind == ENC_END;
+  assign pop = out_valid && i_item_ready;
+  assign pop_header = pop && out_item.kind == ENC_HEADER;
+  assign pop_record = pop && out_item.kind == ENC_RECORD;
+  assign pop_end = pop && out_item.kind == ENC_END;
   assign out_index = EVENT_IDX_W'(headers_out_r);
   assign out_cut = is_cut(headers_out_r);
-  assign cluster_id = cluster_id_r + count_t'(o_item_mark.first);
+  assign cluster_id = cluster_id_r + count_t'(out_mark.first);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,8 +217,7 @@ module sgr_formal_cluster
       if (clear_start) begin
         held_r <= '0;
       end else begin
-        held_r <= held_r + count_t'(take_record && counted)
-            - count_t'(pop_record && held_r != '0);
+        held_r <= held_r + count_t'(take_record && counted) - count_t'(pop_record && held_r != '0);
       end
     end
   end
@@ -235,12 +234,12 @@ module sgr_formal_cluster
     end else if (pop_header) begin
       headers_out_r <= headers_out_r + 1'b1;
       out_in_event_r <= 1'b1;
-      out_mode_r <= o_item.cluster;
+      out_mode_r <= out_item.cluster;
       out_open_r <= 1'b0;
       records_out_r <= '0;
     end else if (pop_record) begin
-      out_open_r <= !o_item_mark.last;
-      out_split_r <= o_item_mark.split;
+      out_open_r <= !out_mark.last;
+      out_split_r <= out_mark.split;
       records_out_r <= records_out_r + 1'b1;
       cluster_id_r <= cluster_id;
     end else if (pop_end) begin
@@ -252,7 +251,7 @@ module sgr_formal_cluster
   // at the next header
   a_out_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_item_valid || o_item.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
+    !out_valid || out_item.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
   a_out_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !pop_header || !out_in_event_r || out_cut);
@@ -275,20 +274,20 @@ module sgr_formal_cluster
   // ends with last before the next cluster or the end item.
   a_mark_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(pop_record && out_mode_r) || out_cut || o_item_mark.first == !out_open_r);
+    !(pop_record && out_mode_r) || out_cut || out_mark.first == !out_open_r);
   a_mark_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(pop_record && out_mode_r && !o_item_mark.first) || out_cut
-        || o_item_mark.split == out_split_r);
+    !(pop_record && out_mode_r && !out_mark.first) || out_cut
+        || out_mark.split == out_split_r);
   a_cluster_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !((pop_end || pop_header) && out_mode_r) || out_cut || !out_open_r);
   a_plain_marks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(pop_record && !out_mode_r) || (o_item_mark.first && o_item_mark.last
-        && !o_item_mark.split));
+    !(pop_record && !out_mode_r) || (out_mark.first && out_mark.last
+        && !out_mark.split));
   a_no_walk_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cnt_internal_error);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_error);
 
   // Watched header: the n-th header in is the n-th header out, clear or not
   logic watch_header_r;
@@ -310,8 +309,8 @@ module sgr_formal_cluster
   a_header_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(pop_header && watch_header_r && headers_out_r == watch_header_index_r)
-        || (o_item.header == watch_header_item_r.header
-        && o_item.cluster == watch_header_item_r.cluster));
+        || (out_item.header == watch_header_item_r.header
+        && out_item.cluster == watch_header_item_r.cluster));
   // Watched records. The first one must leave exactly once in its event,
   // unchanged. The second one is a later record of the same event, and
   // when the two touch they leave in one cluster, unless the later one's
@@ -319,7 +318,7 @@ module sgr_formal_cluster
   typedef struct packed {
     logic [COL_W-1:0] col;
     logic [ROW_W-1:0] row;
-    region_record_t data;
+    region_record_t   data;
   } place_t;
 
   logic watch_r;
@@ -339,10 +338,10 @@ module sgr_formal_cluster
   logic pairs_touch;
 
   assign watch_here = watch_r && headers_out_r == watch_index_r && !out_cut;
-  assign watch_match = watch_here && pop_record && o_item.record.col == watch_record_r.col
-      && o_item.record.row == watch_record_r.row;
-  assign pair_match = watch_here && pair_r && pop_record && o_item.record.col == pair_place_r.col
-      && o_item.record.row == pair_place_r.row;
+  assign watch_match = watch_here && pop_record && out_item.record.col == watch_record_r.col
+      && out_item.record.row == watch_record_r.row;
+  assign pair_match = watch_here && pair_r && pop_record && out_item.record.col == pair_place_r.col
+      && out_item.record.row == pair_place_r.row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,7 +374,7 @@ module sgr_formal_cluster
       if (pair_match) begin
         pair_seen_r <= 1'b1;
         pair_cluster_r <= cluster_id;
-        pair_split_r <= o_item_mark.split;
+        pair_split_r <= out_mark.split;
       end
     end
   end
@@ -385,13 +384,13 @@ module sgr_formal_cluster
   // pixel test is a constant per region offset and pixel pair.
   function automatic logic touching(input place_t first, input place_t second);
     logic result;
-    int col_step;
-    int row_step;
-    int x_step;
-    int y_step;
+    int   col_step;
+    int   row_step;
+    int   x_step;
+    int   y_step;
     col_step = int'(second.col) - int'(first.col);
     row_step = int'(second.row) - int'(first.row);
-    result = 1'b0;
+    result   = 1'b0;
     for (int dc = -1; dc <= 1; dc++) begin
       for (int dr = -1; dr <= 1; dr++) begin
         for (int p = 0; p < REGION_PIXELS; p++) begin
@@ -416,8 +415,8 @@ module sgr_formal_cluster
 
   a_watched_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !watch_match || (!watch_seen_r && o_item.record == watch_record_r
-        && o_item_fine == watch_fine_r));
+    !watch_match || (!watch_seen_r && out_item.record == watch_record_r
+        && out_fine == watch_fine_r));
   a_watched_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pair_match || !pair_seen_r);
   a_watched_left :
@@ -442,14 +441,14 @@ module sgr_formal_cluster
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(quiet_r) <= 32'(held_r) + DRAIN_SLACK || (!o_item_valid && !u_dut.s1_valid_r
+    32'(quiet_r) <= 32'(held_r) + DRAIN_SLACK || (!out_valid && !u_dut.s1_valid_r
         && !u_dut.s2_valid_r && u_dut.store_idle && u_dut.table_empty
         && headers_out_r == headers_in_r));
 
   // Covers
   c_merge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop_record && o_item_mark.last && !o_item_mark.first && out_mode_r);
+    pop_record && out_mark.last && !out_mark.first && out_mode_r);
   c_pair_joined :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     watch_here && pop_end && out_mode_r && pair_r && pairs_touch);
