@@ -464,7 +464,12 @@ k-induction or PDR proof of this unit. The watched record would need the
 list structure of the store as an invariant (each open and closed cluster a
 chain of exactly its member count from head to tail, and the free map the
 complement of all chains), and with a 64-entry store and 18 cluster numbers
-that is out of reach of the solvers we have in the CI budget.
+that is out of reach of the solvers we have in the CI budget. We tried abc
+pdr once on the two header assertions alone (`a_header_order`,
+`a_headers_held`), whose cone still holds the store and the table through
+the wait for the previous event. It had not finished after 11 minutes of
+wall time (about 300 s of CPU at a load of 12, frame 13), so the headers are
+checked to the same 14 cycles as the rest.
 
 The unit empties in the first cycle of a clear and then runs on, so the
 first cycle of a clear cuts the event whose header was taken last and every
@@ -506,15 +511,18 @@ trace), past the depth, so it is not in the table. Three records are
 needed for such a merge, and their cluster is out at cycle 13 at the
 earliest.
 
-Results of `run_formal.py --jobs 2 cluster` and
-`run_formal.py --faults --jobs 2 cluster` on the committed harness, at a load
-of 5 to 8 on the 8-core development machine:
+Results on the committed harness, from `run_formal.py 'cluster\.bmc'`,
+`run_formal.py 'cluster\.cover'` and `run_formal.py --faults --jobs 2 cluster`,
+at a load of 5 to 12 on the 8-core development machine:
 
 | Run | Result | Wall time |
 |---|---|---|
-| cluster.bmc | pass to 14 cycles | 148 s |
-| cluster.cover | all three covers reached | 116 s |
-| planted faults | 5 of 5 caught on the named assertion, all in the base case (FAIL) | 20 s to 204 s each, 295 s in all |
+| cluster.bmc | pass to 14 cycles | 145 s |
+| cluster.cover | all three covers reached | 119 s |
+| planted faults | 5 of 5 caught on the named assertion, all in the base case (FAIL) | 22 s to 201 s each, 301 s in all |
+
+`run_formal.py --jobs 2 cluster`, as `make formal` runs it, took 148 s for
+both tasks on the same logic before the harness was reformatted.
 
 The same harness also passed 15 cycles (steps 0 to 14) in a run that was
 stopped in its sixteenth step after 6 minutes, so 16 cycles is too slow for
