@@ -524,7 +524,8 @@ at a load of 5 to 12 on the 8-core development machine:
 `run_formal.py --jobs 2 cluster`, as `make formal` runs it, took 148 s for
 both tasks on the same logic before the harness was reformatted.
 
-The same harness also passed 15 cycles (steps 0 to 14) in a run that was
+An earlier version of the harness, on the unit before it emptied at the
+first cycle of a clear, passed 15 cycles (steps 0 to 14) in a run that was
 stopped in its sixteenth step after 6 minutes, so 16 cycles is too slow for
 `make formal`.
 
