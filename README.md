@@ -5,8 +5,9 @@ a 384 x 320 pixel hybrid readout chip, from the discriminator outputs of the
 analog front ends to the parallel inputs of the output serializers. It is
 written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
-`make pnr` does not pass: the 4 x 8 region slice has not finished layout
-(see Known issues).
+`make pnr` does not pass: the 4 x 8 region slice missed hold at the fast
+corner in its two hierarchical runs, and the trigger control's maps unit has
+not finished detailed routing (see Known issues).
 
 ```
                                                                  i_disc, i_tdc_hit, i_tdc_code
@@ -126,34 +127,35 @@ otherwise.
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.5 bits (38.7 with event padding) | `make test` (`encoder.smooth`) |
 | Encoded size of a rate-test cluster record with fine time on | none, reported as measured | 46.4 bits at `FINE_W` 4, 38.9 at `FINE_W` 1 and 51.9 at `FINE_W` 6, without event padding | `make test` (`encoder.smooth`, `encoder.fine_narrow`, `encoder.fine_wide`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
-| Line and branch coverage of `rtl/` | at least 90% of each | 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818) over the 164 instrumented runs of the state before the column split. Every file was at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 113 of 113, on the state before the column split | `make coverage` |
-| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 13 tasks. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, the region front end by PDR against a per-pixel reference, and lock loss is reached by a cover. On this RTL the column, trigger-control and region front-end tasks ran and passed, with 4 of 4, 12 of 12 and 8 of 8 planted faults caught (`scripts/run_formal.py --faults`, outside CI). The other tasks and their harnesses are unchanged and passed on the state before | `make formal` |
-| Mutants | every one killed, at most two waived | 43 rows (two left with their lines in the column split). On this RTL the column's four rows were run and killed, and on the state before the other rows were killed but M10 and M21, waived with the reasons in the table | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% of each | On this RTL `make coverage` passed its 90% check over 164 instrumented runs in the two-core CI run, whose totals were not kept. On the state before the column split, 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818), every file at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
+| Cover points of the test plan | every one hit | 113 of 113 | `make coverage` |
+| Formal proofs at small sizes | every proof passes, bounded ones with their depth | 13 tasks. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, the region front end by PDR against a per-pixel reference, and lock loss is reached by a cover. All 13 passed on this RTL. The column, trigger-control and region front-end proofs caught 4 of 4, 12 of 12 and 8 of 8 planted faults (`scripts/run_formal.py --faults`, outside CI) | `make formal` |
+| Mutants | every one killed, at most two waived | 43 rows (two left with their lines in the column split), all killed on this RTL but M10 and M21, waived with the reasons in the table | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,202 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
 | Whole-chip estimate at `FINE_W` 4 | none | 127.3 M cells, 24.9 M flops, 18.32 mm2 of cell area | `make synth` |
-| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | On this RTL no unknown output in 3,000 cycles (620 s). On the state before, 301 events and 297 records as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off | `make gate` |
+| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | No unknown output in 3,000 cycles, and 301 events, 297 records and 14 register replies as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off. The whole target took 107 minutes on the loaded machine | `make gate` |
 
 ### CI time on two cores
 
 CI must pass within 120 minutes on a two-core machine, and we aim at half an
-hour. We ran `.ci/run` on a clean clone with an empty `HOME`, pinned to two
-cores of the 8-core machine with `taskset`, while other jobs ran on the other
-six. Every target passed. That clone was of the state before the late-pulse
-ToT change, the `FINE_W` 0 guards and the proof changes, whose `make test` had
-170 runs and the two `FINE_W` 0 known failures.
+hour. We ran `.ci/run` on a clean clone of this state with an empty `HOME`,
+`CI=true` and two jobs, pinned to two cores of the 8-core machine with
+`taskset` while layouts and other builds ran on the other six. Every target
+passed in 80.7 minutes, with 174 test runs passed and none failed or known,
+and its largest process took 2.0 GB. The per-target times below are read
+from the build folders' file times.
 
-| Target | Before the cuts (min) | Now (min) |
-|---|---:|---:|
-| `make lint` | 3.8 | 1.7 |
-| `make elab` | 4.5 | 2.5 |
-| `make test` | 101.0 | 65.0 |
-| `make coverage` | 0.1 | 0.1 |
-| `make formal` | 7.6 | 7.9 |
-| `make mutants` | 12.7 | 6.2 |
-| Total | 129.7 | 83.4 |
+| Target | Before the cuts (min) | State before the late-pulse rule (min) | This state (min) |
+|---|---:|---:|---:|
+| `make lint` | 3.8 | 1.7 | 1.7 |
+| `make elab` | 4.5 | 2.5 | 2.1 |
+| `make test` | 101.0 | 65.0 | 60.4 |
+| `make coverage` | 0.1 | 0.1 | 0.1 |
+| `make formal` | 7.6 | 7.9 | 7.4 |
+| `make mutants` | 12.7 | 6.2 | 9.0 |
+| Total | 129.7 | 83.4 | 80.7 |
 
 Unit testbenches are compiled at `-O0`, because their runs take seconds.
 Flat `-O0` builds compile their model as one C++ file without precompiled
@@ -161,17 +163,8 @@ headers, and ccache compiles the Verilator runtime library once for each set
 of flags. That took the unit builds from 55.5 to 12.3 CPU minutes and their
 runs from 0.7 to 4.9. `make lint` and `make elab` run two tools at a time,
 and `top.rate_48x40_fine`, which has no target, moved to `make rate-fine`.
-
-On the state before the column split, `.ci/run` on a clean clone with an
-empty `HOME`, pinned to three cores while two layouts ran on the others,
-passed in 55.2 minutes:
-`make lint` and `make elab` 4.1, `make test` 42.5 (174 runs passed, none
-failed or known), `make coverage` 0.1, `make formal` 5.0 and `make mutants`
-3.5. Neither that state nor this one has been timed on two cores.
-On this state, `.ci/run` on a clean clone with an empty `HOME` and
-`JOBS=4`, beside the layouts, passed `make lint` and `make elab` and was
-in `make test` when this state was written, with every run so far passed.
-
+A second clean run of this state with `JOBS=4`, beside the layouts, passed
+in 83.0 minutes.
 
 `make test` is still bound by the CPU. It spends 86 CPU minutes on builds
 (42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and 4 x 80 builds) and
@@ -252,6 +245,7 @@ flow's step times.
 | Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Result |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | region (macro, routed up to M5, `FINE_W` 4, peak memory 6.1 GB) | 17,873 | 2,520 | 411.0 | 19.6 | 756.6 | 7.9 | 0 | 91 | pass |
+| column_base (macro, 80 rows, routed up to M5, `FINE_W` 4, peak memory 6.3 GB) | 18,756 | 2,672 | 574.2 | 23.4 | 757.0 | 12.3 | 0 | 152 | pass |
 | event_builder (16 columns, `FINE_W` 4, RTL of the previous state) | 18,999 | 2,262 | 726.5 | 12.5 | 945.0 | 5.2 | 0 | 133 | pass |
 | timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
 | inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
@@ -264,22 +258,22 @@ flow's step times.
 | ttc_control | 1,307 | 146 | 663.9 | 18.5 | 913.2 | 9.8 | 0 | 4 | pass |
 | ttc_intake | 3,194 | 383 | 832.5 | 19.1 | 982.8 | 8.1 | 0 | 7 | pass |
 | ttc_table | 3,483 | 469 | 550.1 | 15.7 | 852.8 | 8.6 | 0 | 37 | pass |
-| ttc_events (RTL of the previous state) | 20,958 | 2,882 | 780.5 | 61.0 | 1,397.1 | 27.5 | 0 | 46 | pass |
+| ttc_events (peak memory 6.6 GB) | 20,608 | 2,837 | 828.9 | 41.2 | 1,391.5 | 18.6 | 0 | 152 | pass |
 | ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
 
 Every row ran with the present SDC, beside other layouts and simulations on
-the 8-core machine. The trigger-control table row ran on this RTL (peak
-memory 2.0 GB). The other rows ran on earlier states, and for each of them
+the 8-core machine. The region, column base, trigger-control table (peak
+memory 2.0 GB) and event unit rows ran on this RTL. The event unit's run was
+resumed at detailed routing from the global route of an earlier run of the
+same RTL, and its peak memory is that of the resumed part. The peak memory of
+the other rows was not kept. The other rows ran on earlier states, and for each of them
 we ran the flow's synthesis step on that state and on this RTL and
 compared the netlists with comments and attributes stripped. The timing,
 inject, decoder, framer, trigger-control intake and control, configuration,
 hit encoder, column arbiter and column tally netlists are identical, and so
-is the maps unit's. The region's netlist is the one its row ran with,
-because this RTL adds only an elaboration check to it. The event builder
-and the trigger-control event unit were not laid out again on this RTL.
-The 6-bit event number takes one unused input bit from the builder, whose
-netlist is otherwise the same, and one flop from each of the event
-queue's 64 entries.
+is the maps unit's. The event builder
+was not laid out again on this RTL. The 6-bit event number takes one unused
+input bit from the builder, whose netlist is otherwise the same.
 
 The region's row ran on this RTL. Its files are those of the run, and the
 package changes after it leave the region's logic alone. It repairs hold to
@@ -293,8 +287,8 @@ left the table and are summed up in Known issues. The flow writes both
 timing models of a macro from one two-corner session, and its BC model then
 gives the macro outputs slow-corner delays (about 310 ps from the region's
 clock pin instead of 160 ps). `make pnr` therefore rewrites that model from
-a session that loads the fast corner alone. The slice, the column base and
-the unfinished trigger control units are in Known issues.
+a session that loads the fast corner alone (`make bc-model`), for the
+region and the column base. The slice and the maps unit are in Known issues.
 
 ### Parameter sweep
 
@@ -347,28 +341,25 @@ latency of 29 cycles at 4 x 4 and 4 x 80 and 32 at 96 x 4 and 96 x 80.
 
 These figures come from an older state or were not measured on this one:
 
-- The line and branch coverage, the cover points and the whole mutant table
-  were last measured on the state before the column split (the column's
-  mutants were run again on this RTL, see Measured results).
-- The CI time on two cores was measured on the state before the late-pulse
-  ToT change. A two-core run on this state was started beside the layouts
-  and stopped when the machine ran out of memory (see CI time).
+- The line and branch totals of the coverage were last kept on the state
+  before the column split. On this state `make coverage` passed its check.
 - `make sweep` ran at 4 x 4 and 4 x 80, and in part at 96 x 4, on the RTL
-  before the late-pulse rule, and not at 96 x 80 (see Parameter sweep).
-- `make gate` on this RTL finished its reset check from X in Icarus. Its
-  exact-hit test on the netlist ran on the state before.
-- `make pnr` did not finish the column base macro, the slice,
-  the trigger control's maps unit, and the reruns of the event builder and
-  the trigger control's event unit on this RTL (see Known issues).
+  before the late-pulse rule, and only four 96 x 4 runs on this RTL. It has
+  not run at 96 x 80 since the region output register (see Parameter sweep).
+- `make pnr` did not finish the slice, the trigger control's maps unit and
+  the rerun of the event builder on this RTL (see Known issues).
+- The `FINE_W` 6 synthesis figures of the event builder and encoder are of
+  the state before the column split (see Synthesis).
 
 ## Known issues
 
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. The 4 x 8 slice is now laid out hierarchically, as a pixel
-  matrix is built: the region and the column base (`sgr_column_base`, the
-  column FIFO, arbiter, credits, counts and returns, every output from a
+  a release. The 4 x 8 slice missed hold at the fast corner in both of its
+  hierarchical runs, and it is recorded here as a miss. It is laid out as a
+  pixel matrix is built: the region and the column base (`sgr_column_base`,
+  the column FIFO, arbiter, credits, counts and returns, every output from a
   flop) are hardened as macros, and the slice is assembled from 32 region
   and 4 column base macros, with the segment stages and the matrix fan-out
   and sums as its own cells and each base placed below its column's stack
@@ -376,47 +367,52 @@ None of these is a missing feature, a hang or a known data corruption.
   insertion delay as minimum and maximum clock tree paths (158 to 194 ps at
   WC for the routed region), which `write_timing_model` takes from the
   routed macro, so clock-tree synthesis builds the macros' tree apart and
-  delays the flops' tree to match. The skew of the earlier runs came from
-  the flow's H-tree, which stops splitting at 15 sinks a leaf, so one leaf
-  net ran to eight regions. In a test with 32 region macros the regions
-  were clocked up to 356 ps apart at WC, and a fanout limit of 4 for the
-  clock-tree step alone took that spread to 106 ps.
-  The region macro passes on this RTL (Layout). The column base did not
-  finish: its runs were stopped in detailed routing, by the memory killer
-  while the machine ran builds beside them and when the shell that ran
-  them ended. A first slice run used macro models written from the macros'
-  clock-tree stage, with a column base of an earlier revision of its RTL,
-  so it cannot be signed off. After clock-tree synthesis it had a worst
-  setup slack of +263.2 ps, and 6,215 buffers repaired 1,612 hold endpoints
-  to the 10 ps margin. The region clock pins arrived within 185 ps of each
-  other, but at BC the macros' internal flops were clocked about 130 to
-  280 ps after the slice's own flops, because the latency balancer added no
-  delay to the flops' tree. Most of the hold buffers sit on the regions' TDC
-  inputs and the bases' control inputs. That run was stopped by the memory
-  killer in global routing. The seven flat slice runs of earlier states
-  never finished routing. The best of them reached clock-tree synthesis
-  with 124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
+  delays the flops' tree to match. The clock-tree step alone uses a fanout
+  limit of 4, because the flow's H-tree stops splitting at 15 sinks a leaf
+  and then drove eight regions from one leaf net (356 ps apart at WC in a
+  test, 106 ps with the limit).
+  The first hierarchical run used macro models written at the macros'
+  clock-tree stage and a column base of an earlier revision. After
+  clock-tree synthesis it had a worst setup slack of +263.2 ps, and 6,215
+  buffers repaired 1,612 hold endpoints to the 10 ps margin, most of them on
+  the regions' TDC inputs and the bases' control inputs. It was stopped by
+  the memory killer in global routing.
+  The second run placed the routed region and column base macros of this
+  RTL. After clock-tree synthesis its worst setup slack was +278.7 ps and
+  1,788 buffers repaired every hold endpoint. After global routing 1,165
+  hold endpoints failed at BC, down to -102.5 ps (total -34,037 ps), nearly
+  all on the regions' `i_tdc_code` and `i_tdc_hit` inputs. The repair had
+  brought the worst to -71.3 ps (total -19,902 ps, 1,103 buffers) when the
+  session ended. Those ports are timed from a flop of the slice, while at
+  BC the region's internal flops are clocked about 100 ps later, so every
+  path into a region's first TDC stage is short by that much. Timing the
+  TDC inputs from the region's own clock pin, or taking them off the slice
+  boundary, is the next step. The seven flat slice runs of earlier states
+  never finished routing. The best of them reached clock-tree synthesis with
+  124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
   +10.1 ps, and needed about 19 GB in detailed routing.
-- The trigger control's maps unit has not finished layout in two runs. Both
-  stopped in the first iteration of detailed routing when their sessions
-  ended, the second at 40% with 2,347 violations on a machine loaded with
-  other layouts. After global routing its worst setup slack was +41.6 ps and
-  its worst hold slack +47.2 ps. Its netlist after the flow's synthesis step
-  is the same on this RTL as on the RTL of those runs.
+- The trigger control's maps unit has not finished layout in three runs.
+  The first two stopped in the first iteration of detailed routing when
+  their sessions ended. The third was resumed at detailed routing on a
+  machine loaded with other layouts and had 2,338 violations left in its
+  third iteration when its session ended. After global routing its worst
+  setup slack was +41.6 ps and its worst hold slack +47.2 ps. Its netlist
+  after the flow's synthesis step is the same on this RTL as on the RTL of
+  those runs.
+- The event builder was not laid out again on this RTL. Its two reruns were
+  stopped in detailed routing, the first to leave memory to the other
+  layouts and the second when its session ended. Its row is of the previous
+  state, whose netlist differs by one unused input bit.
+- `make sweep` has not run whole on this RTL. Its two attempts here ran out
+  of memory beside the layouts, and only four 96 x 4 runs finished, all
+  passing (see Parameter sweep).
 - `make lint-full` checks the column in a run of its own and the top with
   every column as a stub, so at 48 x 40 and 96 x 80 Verilator does not look
   for a combinational path that runs through a column. The small builds of
   `make lint` are checked flat.
-- CI took 83 minutes on two cores of the development machine while other
+- CI took 80.7 minutes on two cores of the development machine while other
   jobs ran on its other six (see CI time), within its limit of 120 minutes
-  but nearly three times the half hour that it aims at. That figure is of
-  the state before the late-pulse rule. A two-core run of this state was
-  started beside the layouts and lost its 96 x 80 build to the memory
-  killer, so this state has no two-core figure.
-- The event builder and the trigger control's event unit have not been laid
-  out on this RTL. The rerun of the event unit was stopped in detailed
-  routing to leave memory to the other runs. Their rows are of the previous
-  state, which passed.
+  but well over the half hour that it aims at.
 - `a_drop_backlog` is the trigger control's only assertion without a proof.
   Its inductive invariant (the backlog plus the data events queued stays
   within the queue depth) needs a count over the 64 queue entries whose step
