@@ -6,8 +6,7 @@ analog front ends to the parallel inputs of the output serializers. It is
 written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
 `make pnr` does not pass: the 4 x 8 region slice missed hold at the fast
-corner in its two hierarchical runs, and the trigger control's maps unit has
-not finished detailed routing (see Known issues).
+corner in its two hierarchical runs (see Known issues).
 
 ```
                                                                  i_disc, i_tdc_hit, i_tdc_code
@@ -246,7 +245,7 @@ flow's step times.
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | region (macro, routed up to M5, `FINE_W` 4, peak memory 6.1 GB) | 17,873 | 2,520 | 411.0 | 19.6 | 756.6 | 7.9 | 0 | 91 | pass |
 | column_base (macro, 80 rows, routed up to M5, `FINE_W` 4, peak memory 6.3 GB) | 18,756 | 2,672 | 574.2 | 23.4 | 757.0 | 12.3 | 0 | 152 | pass |
-| event_builder (16 columns, `FINE_W` 4, RTL of the previous state) | 18,999 | 2,262 | 726.5 | 12.5 | 945.0 | 5.2 | 0 | 133 | pass |
+| event_builder (16 columns, `FINE_W` 4, peak memory 8.6 GB) | 18,954 | 2,260 | 710.5 | 15.0 | 925.2 | 5.9 | 0 | 39 | pass |
 | timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
 | inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
 | column_arbiter (80 rows) | 1,161 | 133 | 957.6 | 39.9 | 1,039.1 | 18.5 | 0 | 12 | pass |
@@ -259,11 +258,13 @@ flow's step times.
 | ttc_intake | 3,194 | 383 | 832.5 | 19.1 | 982.8 | 8.1 | 0 | 7 | pass |
 | ttc_table | 3,483 | 469 | 550.1 | 15.7 | 852.8 | 8.6 | 0 | 37 | pass |
 | ttc_events (peak memory 6.6 GB) | 20,608 | 2,837 | 828.9 | 41.2 | 1,391.5 | 18.6 | 0 | 152 | pass |
-| ttc_maps (after global routing) | 20,637 | | 41.6 | 47.2 | | | | | not finished |
+| ttc_maps (peak memory 7.3 GB) | 20,637 | 2,564 | 58.0 | 93.7 | 590.9 | 41.4 | 0 | 38 | pass |
 
 Every row ran with the present SDC, beside other layouts and simulations on
-the 8-core machine. The region, column base, trigger-control table (peak
-memory 2.0 GB) and event unit rows ran on this RTL. The event unit's run was
+the 8-core machine. The region, column base, event builder, trigger-control
+table (peak memory 2.0 GB), event and maps unit rows ran on this RTL. The
+event builder and maps unit ran on an otherwise idle machine, four and three
+times as fast as the runs beside other layouts. The event unit's run was
 resumed at detailed routing from the global route of an earlier run of the
 same RTL, and its peak memory is that of the resumed part. The peak memory of
 the other rows was not kept. The other rows ran on earlier states, and for each of them
@@ -271,24 +272,21 @@ we ran the flow's synthesis step on that state and on this RTL and
 compared the netlists with comments and attributes stripped. The timing,
 inject, decoder, framer, trigger-control intake and control, configuration,
 hit encoder, column arbiter and column tally netlists are identical, and so
-is the maps unit's. The event builder
-was not laid out again on this RTL. The 6-bit event number takes one unused
-input bit from the builder, whose netlist is otherwise the same.
+is the maps unit's.
 
 The region's row ran on this RTL. Its files are those of the run, and the
 package changes after it leave the region's logic alone. It repairs hold to
 a 10 ps margin, because an earlier run missed hold by 0.6 ps at BC on one
 input path. With fine codes the region
 macro is 72.5 um square, and the event builder's 16 columns bring 4,335
-pins, so its die is sized by a core utilization of 15%. For the maps unit
-the slack columns give the worst of both corners at the stage reached. The
+pins, so its die is sized by a core utilization of 15%. The
 seven flat slice runs of earlier states, none of which finished routing,
 left the table and are summed up in Known issues. The flow writes both
 timing models of a macro from one two-corner session, and its BC model then
 gives the macro outputs slow-corner delays (about 310 ps from the region's
 clock pin instead of 160 ps). `make pnr` therefore rewrites that model from
 a session that loads the fast corner alone (`make bc-model`), for the
-region and the column base. The slice and the maps unit are in Known issues.
+region and the column base. The slice is in Known issues.
 
 ### Parameter sweep
 
@@ -346,8 +344,7 @@ These figures come from an older state or were not measured on this one:
 - `make sweep` ran at 4 x 4 and 4 x 80, and in part at 96 x 4, on the RTL
   before the late-pulse rule, and only four 96 x 4 runs on this RTL. It has
   not run at 96 x 80 since the region output register (see Parameter sweep).
-- `make pnr` did not finish the slice, the trigger control's maps unit and
-  the rerun of the event builder on this RTL (see Known issues).
+- `make pnr` did not pass the slice (see Known issues).
 - The `FINE_W` 6 synthesis figures of the event builder and encoder are of
   the state before the column split (see Synthesis).
 
@@ -391,18 +388,6 @@ None of these is a missing feature, a hang or a known data corruption.
   never finished routing. The best of them reached clock-tree synthesis with
   124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
   +10.1 ps, and needed about 19 GB in detailed routing.
-- The trigger control's maps unit has not finished layout in three runs.
-  The first two stopped in the first iteration of detailed routing when
-  their sessions ended. The third was resumed at detailed routing on a
-  machine loaded with other layouts and had 2,338 violations left in its
-  third iteration when its session ended. After global routing its worst
-  setup slack was +41.6 ps and its worst hold slack +47.2 ps. Its netlist
-  after the flow's synthesis step is the same on this RTL as on the RTL of
-  those runs.
-- The event builder was not laid out again on this RTL. Its two reruns were
-  stopped in detailed routing, the first to leave memory to the other
-  layouts and the second when its session ended. Its row is of the previous
-  state, whose netlist differs by one unused input bit.
 - `make sweep` has not run whole on this RTL. Its two attempts here ran out
   of memory beside the layouts, and only four 96 x 4 runs finished, all
   passing (see Parameter sweep).
