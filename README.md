@@ -263,8 +263,7 @@ flow's step times.
 Every row ran with the present SDC, beside other layouts and simulations on
 the 8-core machine. The region, column base, event builder, trigger-control
 table (peak memory 2.0 GB), event and maps unit rows ran on this RTL. The
-event builder and maps unit ran on an otherwise idle machine, four and three
-times as fast as the runs beside other layouts. The event unit's run was
+event builder and maps unit ran beside each other and simulations only. The event unit's run was
 resumed at detailed routing from the global route of an earlier run of the
 same RTL, and its peak memory is that of the resumed part. The peak memory of
 the other rows was not kept. The other rows ran on earlier states, and for each of them
