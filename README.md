@@ -270,8 +270,7 @@ the other rows was not kept. The other rows ran on earlier states, and for each 
 we ran the flow's synthesis step on that state and on this RTL and
 compared the netlists with comments and attributes stripped. The timing,
 inject, decoder, framer, trigger-control intake and control, configuration,
-hit encoder, column arbiter and column tally netlists are identical, and so
-is the maps unit's.
+hit encoder, column arbiter and column tally netlists are identical.
 
 The region's row ran on this RTL. Its files are those of the run, and the
 package changes after it leave the region's logic alone. It repairs hold to
