@@ -50,6 +50,59 @@ set_input_delay -min $io_min -clock core_clock -reference_pin $reference $data_i
 set_output_delay -max $output_max -clock core_clock -reference_pin $reference [all_outputs]
 set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
 
+# Inputs launched inside a macro's clock tree
+# The pixel TDCs sit over their region and run on the region's own clock
+# tree, so a TDC input is launched by the edge at the region's internal
+# flops, which at BC comes about 100 ps after the edge at our flops. Each
+# such port is timed from the clock pin of the macro that it feeds, plus the
+# macro's internal insertion delay as its models give it: the smallest
+# min_clock_tree_path for the minimum delay and the largest
+# max_clock_tree_path for the maximum, so that one pair of delays holds at
+# both corners. The run lists the ports in SGR_MACRO_INPUTS and the macro's
+# models in SGR_MACRO_INPUT_LIBS.
+proc sgr_tree_paths {files kind} {
+  set values {}
+  foreach file $files {
+    set handle [open $file]
+    set model [read $handle]
+    close $handle
+    foreach start [regexp -all -indices -inline "${kind}_clock_tree_path" $model] {
+      set group [string range $model [lindex $start 1] end]
+      set next [string first "timing" $group]
+      if {$next >= 0} {
+        set group [string range $group 0 $next]
+      }
+      foreach {match value} [regexp -all -inline {values\s*\(\s*"\s*([-0-9.eE+]+)} $group] {
+        lappend values $value
+      }
+    }
+  }
+  if {[llength $values] == 0} {
+    error "no ${kind}_clock_tree_path in $files"
+  }
+  return [lsort -real $values]
+}
+
+if {[info exists ::env(SGR_MACRO_INPUTS)] && $::env(SGR_MACRO_INPUTS) ne ""} {
+  set insertion_min [lindex [sgr_tree_paths $::env(SGR_MACRO_INPUT_LIBS) min] 0]
+  set insertion_max [lindex [sgr_tree_paths $::env(SGR_MACRO_INPUT_LIBS) max] end]
+  foreach port [get_ports $::env(SGR_MACRO_INPUTS)] {
+    set macro_clock ""
+    foreach pin [get_pins -of_objects [get_nets -of_objects $port]] {
+      if {[get_property $pin direction] eq "input"} {
+        set macro_clock [get_pins "[get_full_name [get_cells -of_objects $pin]]/i_clk"]
+        break
+      }
+    }
+    if {$macro_clock eq ""} {
+      error "[get_full_name $port] feeds no macro"
+    }
+    set_input_delay -max [expr {$input_max + $insertion_max}] -clock core_clock \
+      -reference_pin $macro_clock $port
+    set_input_delay -min $insertion_min -clock core_clock -reference_pin $macro_clock $port
+  }
+}
+
 # Port drive and load, a small buffer and a few gate inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 [all_outputs]

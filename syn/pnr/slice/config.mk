@@ -34,6 +34,10 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 
 export SGR_ASYNC_INPUTS = i_disc*
 
+# The TDC inputs are launched on the region's own clock tree
+export SGR_MACRO_INPUTS = i_tdc_*
+export SGR_MACRO_INPUT_LIBS = $(REGION_RESULTS)/sgr_region_WC.lib $(REGION_RESULTS)/sgr_region_BC.lib
+
 # Macro placement
 # Each column's regions are stacked in row order above its base, with
 # channels between the stacks for the segment stages and the matrix logic.
