@@ -88,7 +88,7 @@ if {[info exists ::env(SGR_MACRO_INPUTS)] && $::env(SGR_MACRO_INPUTS) ne ""} {
   set insertion_max [lindex [sgr_tree_paths $::env(SGR_MACRO_INPUT_LIBS) max] end]
   foreach port [get_ports $::env(SGR_MACRO_INPUTS)] {
     set macro_clock ""
-    foreach pin [get_pins -of_objects [get_nets -of_objects $port]] {
+    foreach pin [get_pins -of_objects [get_nets [get_full_name $port]]] {
       if {[get_property $pin direction] eq "input"} {
         set macro_clock [get_pins "[get_full_name [get_cells -of_objects $pin]]/i_clk"]
         break
