@@ -5,8 +5,8 @@ a 384 x 320 pixel hybrid readout chip, from the discriminator outputs of the
 analog front ends to the parallel inputs of the output serializers. It is
 written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
-`make pnr` does not pass: the 4 x 8 region slice missed hold at the fast
-corner in its two hierarchical runs (see Known issues).
+`make pnr` does not pass: the 4 x 8 region slice has not finished detailed
+routing in its three hierarchical runs (see Known issues).
 
 ```
                                                                  i_disc, i_tdc_hit, i_tdc_code
@@ -351,7 +351,7 @@ These figures come from an older state or were not measured on this one:
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. The 4 x 8 slice missed hold at the fast corner in both of its
+  a release. The 4 x 8 slice has not finished detailed routing in three
   hierarchical runs, and it is recorded here as a miss. It is laid out as a
   pixel matrix is built: the region and the column base (`sgr_column_base`,
   the column FIFO, arbiter, credits, counts and returns, every output from a
@@ -378,11 +378,23 @@ None of these is a missing feature, a hang or a known data corruption.
   hold endpoints failed at BC, down to -102.5 ps (total -34,037 ps), nearly
   all on the regions' `i_tdc_code` and `i_tdc_hit` inputs. The repair had
   brought the worst to -71.3 ps (total -19,902 ps, 1,103 buffers) when the
-  session ended. Those ports are timed from a flop of the slice, while at
+  session ended. Those ports were timed from a flop of the slice, while at
   BC the region's internal flops are clocked about 100 ps later, so every
-  path into a region's first TDC stage is short by that much. Timing the
-  TDC inputs from the region's own clock pin, or taking them off the slice
-  boundary, is the next step. The seven flat slice runs of earlier states
+  path into a region's first TDC stage was short by that much.
+  The pixel TDCs sit over their region and run on its clock tree, so the
+  SDC now times each TDC input from the clock pin of the region it feeds,
+  plus the region's internal insertion delay from its timing models (93.6
+  ps at least, 194.5 ps at most). The third run, with the routed region and
+  column base macros of this RTL laid out again for it (the same figures as
+  their rows), met every check up to global routing. After clock-tree
+  synthesis 1,514 buffers repaired 1,023 hold endpoints, and after global
+  routing 110 more repaired the last 39. The worst setup slack was then
+  +368.5 ps at WC, the worst hold slack +9.9 ps at BC and the setup skew
+  221.4 ps, on 192,659 um2 of design area at 62% utilization. Detailed
+  routing needed 16.8 GB and had reached 10% of its first iteration after
+  22 minutes, beside simulations, when we stopped it to leave the memory
+  to them. A whole run needs the machine to itself for several hours.
+  The seven flat slice runs of earlier states
   never finished routing. The best of them reached clock-tree synthesis with
   124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
   +10.1 ps, and needed about 19 GB in detailed routing.
