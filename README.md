@@ -393,7 +393,8 @@ None of these is a missing feature, a hang or a known data corruption.
   221.4 ps, on 192,659 um2 of design area at 62% utilization. Detailed
   routing needed 16.8 GB and had reached 10% of its first iteration after
   22 minutes, beside simulations, when we stopped it to leave the memory
-  to them. A whole run needs the machine to itself for several hours.
+  to them. At that rate its first iteration alone would take over three
+  hours.
   The seven flat slice runs of earlier states
   never finished routing. The best of them reached clock-tree synthesis with
   124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
