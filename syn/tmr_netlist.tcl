@@ -9,7 +9,7 @@ file mkdir $out
 # Register instance and width of every TMR register
 set tmr_regs {
   u_latency 9
-  u_ctrl 6
+  u_ctrl 7
   u_service_ratio 16
   u_inj_conf 12
   u_selftrig 16

@@ -741,7 +741,7 @@ task automatic test_cluster_truncation();
   // region index col * rows + row is raster order
   kept.sort();
   for (int unsigned k = 0; k < MAX_RECORDS; k++) want[kept[k]] = 1'b1;
-  n = event_of_crossing(t0);
+  n = event_of_crossing(t0 - latency);
   if (n < 0) fail("no event for the truncated crossing");
   if (!u_rx.events[n].truncated || u_rx.events[n].records.size() != MAX_RECORDS)
     fail($sformatf("expected a truncated event of %0d records, seen truncated %0d with %0d", MAX_RECORDS,

@@ -75,6 +75,7 @@ module tb_tmrnet #(
         .i_cnt_incomplete    (1'b0),
         .i_cnt_truncated     (1'b0),
         .i_cnt_internal_error(1'b0),
+        .i_cnt_cluster_error (1'b0),
         .i_summary_valid     (1'b0),
         .i_summary           ('0),
         .o_counters          (counters)
@@ -117,6 +118,7 @@ module tb_tmrnet #(
         .i_cnt_incomplete    (1'b0),
         .i_cnt_truncated     (1'b0),
         .i_cnt_internal_error(1'b0),
+        .i_cnt_cluster_error (1'b0),
         .i_summary_valid     (1'b0),
         .i_summary           ('0),
         .o_counters          (counters)
@@ -153,8 +155,8 @@ module tb_tmrnet #(
       REG_SELFTRIG,
       REG_PIXCFG_CTRL
   };
-  int reg_width[TMR_REGS] = '{9, 6, 16, 12, 16, 8};
-  logic [15:0] reg_mask[TMR_REGS] = '{16'h01FF, 16'h003F, 16'hFFFF, 16'hF0FF, 16'hFFFF, 16'h00FF};
+  int reg_width[TMR_REGS] = '{9, 7, 16, 12, 16, 8};
+  logic [15:0] reg_mask[TMR_REGS] = '{16'h01FF, 16'h007F, 16'hFFFF, 16'hF0FF, 16'hFFFF, 16'h00FF};
   logic [15:0] reg_reset[TMR_REGS] = '{16'd400, 16'(N_LANES - 1), 16'd64, 16'h0010, 16'h0000,
                                        16'h0000};
   logic [15:0] reg_value[TMR_REGS];
@@ -202,9 +204,9 @@ module tb_tmrnet #(
       {4'd0, 2'd0}: force g_netlist.dut.\u_latency.copy0_r = force_value[8:0];
       {4'd0, 2'd1}: force g_netlist.dut.\u_latency.copy1_r = force_value[8:0];
       {4'd0, 2'd2}: force g_netlist.dut.\u_latency.copy2_r = force_value[8:0];
-      {4'd1, 2'd0}: force g_netlist.dut.\u_ctrl.copy0_r = force_value[5:0];
-      {4'd1, 2'd1}: force g_netlist.dut.\u_ctrl.copy1_r = force_value[5:0];
-      {4'd1, 2'd2}: force g_netlist.dut.\u_ctrl.copy2_r = force_value[5:0];
+      {4'd1, 2'd0}: force g_netlist.dut.\u_ctrl.copy0_r = force_value[6:0];
+      {4'd1, 2'd1}: force g_netlist.dut.\u_ctrl.copy1_r = force_value[6:0];
+      {4'd1, 2'd2}: force g_netlist.dut.\u_ctrl.copy2_r = force_value[6:0];
       {4'd2, 2'd0}: force g_netlist.dut.\u_service_ratio.copy0_r = force_value;
       {4'd2, 2'd1}: force g_netlist.dut.\u_service_ratio.copy1_r = force_value;
       {4'd2, 2'd2}: force g_netlist.dut.\u_service_ratio.copy2_r = force_value;
@@ -264,18 +266,21 @@ module tb_tmrnet #(
       {2'd0, 3'd3}: `TMRNET_FORCE_D(0, 3)
       {2'd0, 3'd4}: `TMRNET_FORCE_D(0, 4)
       {2'd0, 3'd5}: `TMRNET_FORCE_D(0, 5)
+      {2'd0, 3'd6}: `TMRNET_FORCE_D(0, 6)
       {2'd1, 3'd0}: `TMRNET_FORCE_D(1, 0)
       {2'd1, 3'd1}: `TMRNET_FORCE_D(1, 1)
       {2'd1, 3'd2}: `TMRNET_FORCE_D(1, 2)
       {2'd1, 3'd3}: `TMRNET_FORCE_D(1, 3)
       {2'd1, 3'd4}: `TMRNET_FORCE_D(1, 4)
       {2'd1, 3'd5}: `TMRNET_FORCE_D(1, 5)
+      {2'd1, 3'd6}: `TMRNET_FORCE_D(1, 6)
       {2'd2, 3'd0}: `TMRNET_FORCE_D(2, 0)
       {2'd2, 3'd1}: `TMRNET_FORCE_D(2, 1)
       {2'd2, 3'd2}: `TMRNET_FORCE_D(2, 2)
       {2'd2, 3'd3}: `TMRNET_FORCE_D(2, 3)
       {2'd2, 3'd4}: `TMRNET_FORCE_D(2, 4)
       {2'd2, 3'd5}: `TMRNET_FORCE_D(2, 5)
+      {2'd2, 3'd6}: `TMRNET_FORCE_D(2, 6)
       default: fail("no such CTRL flop");
     endcase
   endtask
@@ -288,18 +293,21 @@ module tb_tmrnet #(
       {2'd0, 3'd3}: `TMRNET_RELEASE_D(0, 3)
       {2'd0, 3'd4}: `TMRNET_RELEASE_D(0, 4)
       {2'd0, 3'd5}: `TMRNET_RELEASE_D(0, 5)
+      {2'd0, 3'd6}: `TMRNET_RELEASE_D(0, 6)
       {2'd1, 3'd0}: `TMRNET_RELEASE_D(1, 0)
       {2'd1, 3'd1}: `TMRNET_RELEASE_D(1, 1)
       {2'd1, 3'd2}: `TMRNET_RELEASE_D(1, 2)
       {2'd1, 3'd3}: `TMRNET_RELEASE_D(1, 3)
       {2'd1, 3'd4}: `TMRNET_RELEASE_D(1, 4)
       {2'd1, 3'd5}: `TMRNET_RELEASE_D(1, 5)
+      {2'd1, 3'd6}: `TMRNET_RELEASE_D(1, 6)
       {2'd2, 3'd0}: `TMRNET_RELEASE_D(2, 0)
       {2'd2, 3'd1}: `TMRNET_RELEASE_D(2, 1)
       {2'd2, 3'd2}: `TMRNET_RELEASE_D(2, 2)
       {2'd2, 3'd3}: `TMRNET_RELEASE_D(2, 3)
       {2'd2, 3'd4}: `TMRNET_RELEASE_D(2, 4)
       {2'd2, 3'd5}: `TMRNET_RELEASE_D(2, 5)
+      {2'd2, 3'd6}: `TMRNET_RELEASE_D(2, 6)
       default: fail("no such CTRL flop");
     endcase
   endtask
