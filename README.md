@@ -7,6 +7,9 @@ written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
 `make pnr` does not pass: the 4 x 8 region slice has not finished detailed
 routing in its three hierarchical runs (see Known issues).
+On top of that state we have built cluster building, the first item of the
+customer's later work. With `CTRL` bit 6 set, the records of one event that
+touch across region boundaries leave as clusters (see Cluster building).
 
 ```
                                                                  i_disc, i_tdc_hit, i_tdc_code
@@ -37,8 +40,9 @@ Software sees the registers through `sw/sgr_regs.h`.
 | Column readout | Regions and segment stages up the column, and at its foot a column base with every output from a flop: pipelined priority tree, credits, 16-entry FIFO in flops (head and next registers in front of a ring) with the fine codes of each record, match counts at a fixed latency |
 | Command decoder | 32-symbol DC-balanced table, lock and relock, two-nibble-slip detection, triggers, register access, BCR, ECR, clear, injection and global pulse |
 | Trigger control | Five units: frame intake, trigger maps, 32-slot table with broadcast and expiry, 64-entry event queue, and crossing control. Latency 32 to 511 with in-flight writes rejected, oldest valid crossing, clear, expiry age limit |
-| Event builder | Round-robin merge of the column FIFO heads, header with count and flags, truncation at 1,024 records |
-| Hit encoder | Address relative to the previous record, binary-tree hitmap, phase and ToT, and with fine time on (`CTRL` bit 5, marked in header bit 23) a fine code for every fired pixel, packed into 64-bit words |
+| Event builder | Round-robin merge of the column FIFO heads, or raster order (columns, then rows) for a cluster-format event, header with count and flags, truncation at 1,024 records, the record format taken from `CTRL` bit 6 with each event |
+| Cluster builder | Row tables of the previous and current column, 16 open clusters with merges of up to four, limits of 32 open records and 16 open clusters with split marks, a 64-record store behind a 1R1W RAM wrapper (four ASAP7 register files of 64 by 64 bits in layout) and one record a cycle out per cluster |
+| Hit encoder | A format bit at the start of every data event. Records as address relative to the previous record, binary-tree hitmap, phase and ToT, and with fine time on (`CTRL` bit 5, marked in header bit 23) a fine code for every fired pixel. Clusters as the first member's address and a split bit, then each member with a neighbour code or an escape and a follow bit. Packed into 64-bit words |
 | Output framer | 1 to 4 lanes, scrambler, service and alignment frames, PRBS-31, 66-to-8 gearbox |
 | Configuration | Triple-redundant registers with correction counters, 13 counters, pixel configuration chains with a separate active configuration |
 | Injection and self-trigger | Injection at a programmed crossing and phase with auto-trigger, hit-OR self-trigger on a programmable coincidence |
@@ -93,6 +97,7 @@ GNU make and ccache. The netlist upset test (`tmrnet`), `make synth`, `make gate
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the RTL and run against its test | yes |
 | `make test-full` | the 96 x 80 runs of `make test` alone | no |
 | `make rate-fine` | the rate point with fine time on (`top.rate_48x40_fine`), measured without a target | no |
+| `make rate-cluster` | the rate point with cluster building on (`top.rate_48x40_cluster`) | no |
 | `make sweep` | every run of `dv/tests/top.runs` marked `sweep=only` or `sweep=also`, which are the parameter corners (`SWEEP=pattern` narrows it) | no |
 | `make lint-full` | Verilator `-Wall` on the 48 x 40 and 96 x 80 builds, with the column as a hierarchical block | no |
 | `make synth` | ASAP7 synthesis of every unique block at full size, timed by OpenSTA at the slow corner | no |
@@ -109,8 +114,12 @@ of flags, into `build/ccache`.
 ## Measured results
 
 Every figure was measured on the 8-core development machine by the make
-target named with it, on the RTL of this state unless the text says
-otherwise.
+target named with it. The figures of this table and of the CI time,
+Synthesis, Layout and Parameter sweep sections were taken on the RTL before
+cluster building, unless the text says otherwise. Cluster building changed
+the event builder, the hit encoder, the configuration and the top and added
+the cluster builder, and its figures, with those of the rows that it moves,
+are under Cluster building.
 
 | Figure | Target | Measured | Make target (run) |
 |---|---|---|---|
@@ -135,6 +144,39 @@ otherwise.
 | Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,202 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
 | Whole-chip estimate at `FINE_W` 4 | none | 127.3 M cells, 24.9 M flops, 18.32 mm2 of cell area | `make synth` |
 | Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | No unknown output in 3,000 cycles, and 301 events, 297 records and 14 register replies as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off. The whole target took 107 minutes on the loaded machine | `make gate` |
+
+### Cluster building
+
+Cluster building is off after reset and follows `CTRL` bit 6 (TMR, reset 0,
+`SGR_CTRL_CLUSTER_MASK` in `sw/sgr_regs.h`), which the event builder takes
+with each event from the event queue. Every data event now starts with a
+format bit, 1 for clusters, in both modes. The rules, the cluster code and
+the timing bounds are in `doc/interface.rst` (Cluster code, Cluster
+building and Leaving the event queue), and the units in
+`doc/architecture.rst`. These figures were taken on this state.
+
+| Figure | Target | Measured | Make target (run) |
+|---|---|---|---|
+| Empty-event latency, both modes | at most 48 cycles, the same at all nine phases and four positions | 32 cycles at 4 x 4 and 35 at 96 x 80, at every phase and position with the mode on and off (29 and 32 before) | `make test` (`top.empty_latency_4x4`, `top.empty_latency_cluster_4x4`, `top.empty_latency_96x80`, `top.empty_latency_cluster_96x80`) |
+| Rate point at 48 x 40, one lane, mode on, 2,000 triggers | at least 99.9% of the hits in triggered crossings read out, no trigger dropped | 75,753 of 75,756 hits (99.996%), no trigger dropped, lost or incomplete, 1 event with the overflow flag, 30,504 clusters as the model predicts, lane payload use 76.8% | `make rate-cluster` (`top.rate_48x40_cluster`) |
+| Encoded size of a rate-test record with the mode on | at most 2 bits over the mode off | 38.52 bits against 36.52 (+2.00) | `make test` (`encoder.smooth`) |
+| Encoded size of a mix of boundary-crossing clusters (2 x 2 and 3 x 3 blocks, lines of 2 to 8 pixels) | none, reported as measured | 35.67 bits a record with the mode on, 36.39 with it off | `make test` (`encoder.smooth`) |
+| Column burst at 96 x 80 with the mode on, past the open limits | every cluster, member order and split mark as the model predicts | 76 events and 4,843 records, 4,749 clusters, 611 of them split (10 by the record limit, 601 by the cluster limit) | `make test` (`top.cluster_burst_96x80`) |
+| Truncation at 48 x 40 with the mode on | the first 1,024 records in raster order | 1,024 records, exactly the first in raster order | `make test` (`top.cluster_truncation_48x40`) |
+| Store full of closed clusters, one lane at 96 x 4 | input held, no split | 1,488 clusters, no split | `make test` (`top.cluster_store_full_1lane_96x4`) |
+| Cluster builder against its own reference | every cluster, member order and split mark exact, every header in order | 6 runs passed: random, stalls, limits (378 record-limit and 4,404 cluster-limit splits), clear (189 clears), upsets (140 flips in the list pointers and free map, 62 internal errors counted) and plain | `make test` (`cluster.*`) |
+| Cluster builder proof | no record lost or duplicated, every cluster whole, no header lost, CLEAR included | bounded to 14 cycles at 4 x 4 regions and `FINE_W` 1, with a cover task, and 5 of 5 planted faults caught (`scripts/run_formal.py --faults cluster`, outside CI) | `make formal` (`cluster.bmc`, `cluster.cover`) |
+| Synthesis at 2.78 ns, slow corner, `FINE_W` 4 | not negative | cluster builder 52,131 cells, 6,369 flops and 7,563.9 um2 with its four register files, +838 ps. Event builder 68,355 cells, 10,373 flops, 9,789.9 um2, +954 ps. Hit encoder 13,344 cells, 1,639 flops, 1,719.7 um2, +1,734 ps. Paths between units +989 ps | `make synth` |
+| Synthesis at `FINE_W` 6 | not negative | cluster builder 53,068 cells, +735 ps. Event builder 74,244 cells, +944 ps. Hit encoder 14,946 cells, +1,691 ps | `make synth` (second pass) |
+| Whole-chip estimate at `FINE_W` 4 | none | 127.35 M cells, 24.92 M flops, 18.33 mm2 | `make synth` |
+
+The event builder grew by 16,000 cells, 3,072 flops of which hold the
+columns with records of each queued event (32 entries of 96 bits) for the
+raster order. The register file library of the ASAP7 platform has one
+corner, which synthesis and layout use at both WC and BC. The synthesis
+report lists the cluster builder's `o_item` and `o_item_valid` as driven 26
+and 54 ps later in the top than its own run assumes, against +838 ps of
+slack.
 
 ### CI time on two cores
 
@@ -345,6 +387,9 @@ These figures come from an older state or were not measured on this one:
 - `make pnr` did not pass the slice (see Known issues).
 - The `FINE_W` 6 synthesis figures of the event builder and encoder are of
   the state before the column split (see Synthesis).
+- Cluster building has not been timed by a two-core CI run, swept by
+  `make sweep`, or run through `make gate`, and its line and branch coverage
+  is only in the CI check of `make coverage`.
 
 ## Known issues
 
@@ -399,6 +444,35 @@ None of these is a missing feature, a hang or a known data corruption.
   never finished routing. The best of them reached clock-tree synthesis with
   124,944 cells, a worst setup slack of +432.0 ps and hold repaired to
   +10.1 ps, and needed about 19 GB in detailed routing.
+- Cluster building is not closed. The cluster builder proof is bounded to
+  14 cycles, which reaches neither the open limits nor a full store nor a
+  merge of three or four clusters, and a prepared merge that drops a link is
+  caught only at cycle 15. An attempt at a PDR proof of the header
+  properties had not finished after 11 minutes. The proof reads the unit
+  with its own assertions off, because `sgr_cluster_builder.sv` does not
+  elaborate under `read_slang -D FORMAL` with its `|=>` and `$stable`
+  properties, and the unit has no parameters for smaller limits or store.
+- The ten mutant rows drawn on the lines changed for cluster building ran
+  outside CI: M55, M57, M59, M60 and M62 were killed, and M56, M58, M61,
+  M63 and M64 survived `cluster.random` and, for M56, M61 and M63, every
+  other `cluster.*` run. We think all five are equivalent: the row tables
+  and list pointers they stop resetting at a header are rewritten before
+  they are read (M56, M61), M63 changes the reset value of a mark that is
+  read only with a valid record, M58 changes a spare-bit test in the
+  register file mapping that no `FINE_W` reaches, and M64 replaces `1'b1`
+  by `2'b1`. None is proved by eqy, so the cluster builder's rows are not in
+  `dv/mutants/enabled` and `make mutants` does not run them.
+- The cluster builder's layout (`syn/pnr/cluster_builder`, 40 rows) is
+  given under Layout as far as it ran, and the event builder and hit encoder
+  have not been laid out again with their cluster building changes.
+- In its unit runs the cluster builder moves 0.52 records a cycle in
+  cluster format against 0.78 in plain format, because the records of the
+  next event wait until the previous event's clusters have left and a merge
+  takes a cycle more. The rate point with the mode on meets its target.
+- The top-level scoreboard builds each event's clusters from the records
+  received, each checked against the model, and does not check the cluster
+  structure of events cut by CLEAR. `cluster.clear` checks those at unit
+  level.
 - `make sweep` has not run whole on this RTL. Its two attempts here ran out
   of memory beside the layouts, and only four 96 x 4 runs finished, all
   passing (see Parameter sweep).
