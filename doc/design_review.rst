@@ -543,8 +543,7 @@ four regions, a long cluster down a column, a U-shaped group that merges two
 clusters, clusters in adjacent columns, truncation in raster order and the
 mode taken per event through the plan, and these held. The cases below did
 not. The unit runs named below are those of the cluster builder's own
-testbench (``dv/unit/cluster``), and the others are top-level runs. The
-full-size run and the cluster builder proof named below have no result yet.
+testbench (``dv/unit/cluster``), and the others are top-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -571,8 +570,8 @@ full-size run and the cluster builder proof named below have no result yet.
        open limits, every split predicted by the model. Both pass. The store
        holds one event at a time, so the first run needs more than 64
        regions. ``cluster.stalls`` fills the store by output stalls and
-       passes. The column burst at full size is ``cluster_burst_96x80``, with
-       no result yet.
+       passes. The column burst at full size, ``cluster_burst_96x80``, passes
+       with 611 clusters split by the open limits.
    * - Event A's clusters are still leaving on one lane when event B's
        header reaches the cluster builder and waits there. A clear then
        emptied the unit, B's header with it, and B, already out of the
@@ -596,9 +595,9 @@ full-size run and the cluster builder proof named below have no result yet.
      - ``cluster_limits_4x80``, with sixteen open clusters and a record
        that touches the one closed split, a record that touches a cluster
        absorbed by a merge in ``exact_cluster_on_4x4``, the limits in
-       ``cluster_burst_4x80`` and ``cluster.limits``. All four pass. The
-       limits of ``cluster_burst_96x80`` and the cluster builder proof have
-       no result yet.
+       ``cluster_burst_4x80``, ``cluster_burst_96x80`` and ``cluster.limits``.
+       All five pass. The cluster builder proof (``cluster.bmc``, 14 cycles)
+       does not reach the limits.
    * - An upset in a list pointer makes a cluster's walk loop forever, or an
        upset in the free map leaks an entry for good, and the readout hangs
        until a clear.
