@@ -300,6 +300,7 @@ flow's step times.
 | ttc_intake | 3,194 | 383 | 832.5 | 19.1 | 982.8 | 8.1 | 0 | 7 | pass |
 | ttc_table | 3,483 | 469 | 550.1 | 15.7 | 852.8 | 8.6 | 0 | 37 | pass |
 | ttc_events (peak memory 6.6 GB) | 20,608 | 2,837 | 828.9 | 41.2 | 1,391.5 | 18.6 | 0 | 152 | pass |
+| cluster_builder (40 rows, four register files, cluster building state, after global routing) | 44,057 | | 398.0 | | | -1.0 | | | not finished |
 | ttc_maps (peak memory 7.3 GB) | 20,637 | 2,564 | 58.0 | 93.7 | 590.9 | 41.4 | 0 | 38 | pass |
 
 Every row ran with the present SDC, beside other layouts and simulations on
@@ -462,9 +463,16 @@ None of these is a missing feature, a hang or a known data corruption.
   register file mapping that no `FINE_W` reaches, and M64 replaces `1'b1`
   by `2'b1`. None is proved by eqy, so the cluster builder's rows are not in
   `dv/mutants/enabled` and `make mutants` does not run them.
-- The cluster builder's layout (`syn/pnr/cluster_builder`, 40 rows) is
-  given under Layout as far as it ran, and the event builder and hit encoder
-  have not been laid out again with their cluster building changes.
+- The cluster builder's layout (`syn/pnr/cluster_builder`, 40 rows, its
+  record store on four register files placed two on each side edge) did
+  not finish. After global routing it had 44,057 cells from synthesis,
+  6,594 um2 of design area at 41% utilization, a worst setup slack of
+  +398.0 ps at WC and a worst hold slack of -1.0 ps at BC, because its
+  config repairs hold without a margin. The first iteration of detailed
+  routing left 12,554 violations and took 13.2 GB, and we stopped the run to
+  leave the memory to the CI run. The event builder and hit encoder have not
+  been laid out again with their cluster building changes, so their rows
+  are of the release RTL.
 - In its unit runs the cluster builder moves 0.52 records a cycle in
   cluster format against 0.78 in plain format, because the records of the
   next event wait until the previous event's clusters have left and a merge
