@@ -169,6 +169,7 @@ building and Leaving the event queue), and the units in
 | Synthesis at 2.78 ns, slow corner, `FINE_W` 4 | not negative | cluster builder 52,131 cells, 6,369 flops and 7,563.9 um2 with its four register files, +838 ps. Event builder 68,355 cells, 10,373 flops, 9,789.9 um2, +954 ps. Hit encoder 13,344 cells, 1,639 flops, 1,719.7 um2, +1,734 ps. Paths between units +989 ps | `make synth` |
 | Synthesis at `FINE_W` 6 | not negative | cluster builder 53,068 cells, +735 ps. Event builder 74,244 cells, +944 ps. Hit encoder 14,946 cells, +1,691 ps | `make synth` (second pass) |
 | Whole-chip estimate at `FINE_W` 4 | none | 127.35 M cells, 24.92 M flops, 18.33 mm2 | `make synth` |
+| Line and branch coverage of `rtl/`, and the cover points | at least 90% of each, every cover point hit | 99.5% of lines (1,319 of 1,325) and 99.6% of branches (1,064 of 1,068) over 188 instrumented runs, every cluster building file at 100%, and 122 of 122 cover points, the nine of cluster building among them | `make coverage` |
 
 The event builder grew by 16,000 cells, 3,072 flops of which hold the
 columns with records of each queued event (32 entries of 96 bits) for the
@@ -389,8 +390,7 @@ These figures come from an older state or were not measured on this one:
 - The `FINE_W` 6 synthesis figures of the event builder and encoder are of
   the state before the column split (see Synthesis).
 - Cluster building has not been timed by a two-core CI run, swept by
-  `make sweep`, or run through `make gate`, and its line and branch coverage
-  is only in the CI check of `make coverage`.
+  `make sweep`, or run through `make gate`.
 
 ## Known issues
 
