@@ -208,6 +208,12 @@ and `top.rate_48x40_fine`, which has no target, moved to `make rate-fine`.
 A second clean run of this state with `JOBS=4`, beside the layouts, passed
 in 83.0 minutes.
 
+The table is of the release RTL. On the cluster building state, `.ci/run`
+on a clean clone with an empty `HOME` and `JOBS=6`, with the whole 8-core
+machine, passed in 21.1 minutes: 200 test runs passed and none failed,
+15 formal tasks passed and 44 mutants were killed or waived. That state has
+not been timed on two cores.
+
 `make test` is still bound by the CPU. It spends 86 CPU minutes on builds
 (42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and 4 x 80 builds) and
 43.5 on runs, of which the 96 x 80 and 48 x 40 runs take 31.0. The figures
