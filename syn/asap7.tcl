@@ -1,7 +1,7 @@
 # ASAP7 slow-corner setup shared by the Yosys and OpenSTA scripts
 
-# Core clock, 360 MHz
-set clock_period 2780
+# Core clock, 360 MHz, with the period of 2,777.8 ps rounded down
+set clock_period 2777
 
 # NLDM libraries of the platform's WC corner, RVT cells
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -1,7 +1,7 @@
 # Layout constraints for every block of the core clock domain
 
-# Core clock, 360 MHz
-set clk_period 2780
+# Core clock, 360 MHz, with the period of 2,777.8 ps rounded down
+set clk_period 2777
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
 # Port delays
