@@ -82,6 +82,7 @@ module tb_region;
   hitmap_t quiet = '0;
   longint quiet_until = 0;
   int clear_request = 0;
+  string directed_run = "";
   bit finished = 1'b0;
 
   // Periphery state
@@ -228,6 +229,10 @@ module tb_region;
   } expect_t;
   expect_t expects[$];
 
+  // Records that a directed run must read, by crossing, with a pixel that
+  // each must hold
+  int must_read[longint];
+
   function automatic int urange(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
@@ -318,6 +323,10 @@ module tb_region;
     // fine code
     if (exp_record_valid) begin
       check_directed(exp_record_crossing);
+      if (must_read.exists(exp_record_crossing)) begin
+        if (exp_record.hitmap[must_read[exp_record_crossing]])
+          must_read.delete(exp_record_crossing);
+      end
       for (int p = 0; p < REGION_PIXELS; p++) begin
         if ((record_phase[p] < PHASE_W'(PHASES)) !== exp_record.hitmap[p]) begin
           fail($sformatf(
@@ -1165,6 +1174,54 @@ module tb_region;
     quiet = '0;
   endtask
 
+  // Clear as the matrix sends it, from the cycle after this call up to the
+  // 16th marker after that. The marker in which clear falls starts the first
+  // crossing after the clear, so the clear lasts 136 to 144 cycles.
+  task automatic matrix_clear();
+    int rise_phase = int'((cyc + 1 - marker_start) % CYCLES_PER_CROSSING);
+    clear_request = int'(CLEAR_CROSSINGS * PHASES) - rise_phase;
+  endtask
+
+  // Clear between two pulses of one pixel, once for every phase at which
+  // the clear can rise. Pixel 0 converts at phase 0 of crossing x with a
+  // 21-cycle pulse, whose ToT is written after the record of x has closed.
+  // The clear rises in x + 4 and falls with the marker of x + 20, where
+  // pixel 0 converts at phase 3 with its discriminator low (ToT 0). In
+  // x + 22 it converts at phase 0 with a 3-cycle pulse that ends before
+  // x + 22 closes. The records of x and x + 20 both find the buffer empty,
+  // so a buffer that takes the lowest free entry puts them in the same one,
+  // and a ToT pointer left over from x would write the count of the last
+  // pulse into the triggered record of x + 20.
+  task automatic clear_pointer_run();
+    longint ready_at = longint'(latency) + EXPIRY_DELAY + 4;
+    reset_request = 4;
+    wait_cycles(12);
+    quiet = '0;
+    quiet[0] = 1'b1;
+    quiet_until = WATCHDOG_CYCLES;
+    for (int rise_phase = 0; rise_phase < int'(PHASES); rise_phase++) begin
+      longint x;
+      longint rise;
+
+      // Buffer empty again
+      while (crossing < ready_at) @(posedge clk);
+      x = crossing + 2;
+      add_pulse(0, port_cycle(x, 0), 21, 1'b1, urange(0, (1 << FINE_W) - 1));
+
+      rise = marker_start + (x + 4) * CYCLES_PER_CROSSING + longint'(rise_phase);
+      while (cyc < rise - 1) @(posedge clk);
+      matrix_clear();
+
+      add_conversion(0, port_cycle(x + 20, 4), urange(0, (1 << FINE_W) - 1));
+      add_pulse(0, port_cycle(x + 22, 0), 3, 1'b1, urange(0, (1 << FINE_W) - 1));
+      forced_trigger = x + 20;
+      must_read[x+20] = 0;
+      ready_at = x + 22 + longint'(latency + trig_delay) + EXPIRY_DELAY + 4;
+    end
+    drain();
+    finished = 1'b1;
+  endtask
+
   // Scenario
   // The hit rate keeps the buffer about half full at the run's latency, and
   // the phases get longer with the latency so that enough records are read.
@@ -1242,6 +1299,7 @@ module tb_region;
     if (!$value$plusargs("scale=%d", scale)) scale = 1;
     void'($urandom(seed));
     if (!$value$plusargs("trig_delay=%d", trig_delay)) trig_delay = urange(0, 4);
+    void'($value$plusargs("scenario=%s", directed_run));
     if (latency < int'(MIN_LATENCY) || latency > int'(MAX_LATENCY)) begin
       $fatal(1, "latency %0d outside %0d to %0d", latency, MIN_LATENCY, MAX_LATENCY);
     end
@@ -1253,7 +1311,9 @@ module tb_region;
     cfg_din = 1'b0;
 
     fork
-      scenario();
+      if (directed_run == "") scenario();
+      else if (directed_run == "clear_pointer") clear_pointer_run();
+      else $fatal(1, "unknown scenario %s", directed_run);
     join_none
 
     while (!finished) begin
@@ -1276,11 +1336,15 @@ module tb_region;
              ));
       end
     end
-    if (n_records < 20 || n_overflows < 1 || n_matches < 20 || n_expired < 20 || n_hitor < 20 ||
-        n_injects < 1 || n_saturated < 1 || n_req_checks < 1000 || n_codes < 40 ||
-        n_second_conversions < 1 || n_blind_hits < 1 || n_silent_pulses < 1 ||
-        n_masked_conversions < 1 || n_ended_by_hit < 1 || n_last_phase_pointers < 1 ||
-        n_late_pulses < 20 || n_late_on_marker < 3) begin
+    foreach (must_read[k]) begin
+      fail($sformatf("record of crossing %0d with pixel %0d was never read out", k, must_read[k]));
+    end
+    if (directed_run == "" &&
+        (n_records < 20 || n_overflows < 1 || n_matches < 20 || n_expired < 20 || n_hitor < 20 ||
+         n_injects < 1 || n_saturated < 1 || n_req_checks < 1000 || n_codes < 40 ||
+         n_second_conversions < 1 || n_blind_hits < 1 || n_silent_pulses < 1 ||
+         n_masked_conversions < 1 || n_ended_by_hit < 1 || n_last_phase_pointers < 1 ||
+         n_late_pulses < 20 || n_late_on_marker < 3)) begin
       fail($sformatf("too little activity: %s", activity_text()));
     end
     $display("%s", activity_text());
