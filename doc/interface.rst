@@ -346,7 +346,8 @@ Address Name                Access TMR Reset           Fields
 0x06    PIXCFG_CTRL         RW     yes 0x0000          6:0 column, 7 all columns
 0x07    PIXCFG_DATA         RW     no  (none)          15:0 16 chain bits in or out
 0x08    STATUS              RO     no  0x0000          0 locked, 1 latency write rejected (sticky),
-                                                       2 clear in progress, 3 pixel configuration busy
+                                                       2 clear in progress (see Clear),
+                                                       3 pixel configuration busy
 0x10    CNT_TRIGGERS        RO     no  0               events queued
 0x11    CNT_DROPPED         RO     no  0               events flagged dropped
 0x12    CNT_LOST            RO     no  0               triggers lost to a full event queue
@@ -481,11 +482,14 @@ Clear
 A clear empties every region buffer and column FIFO, the event builder and
 the cluster builder (see Cluster building for the headers held there). If its
 frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``, when
-STATUS bit 2 is set and the event being sent ends. It ends just before
-the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
-is the first one after the clear. A crossing counts only if the crossing
-before it has a phase-1 cycle, because the count follows the markers that the
-regions receive one crossing ahead. Only a strobe error makes a crossing
+the event being sent ends, and STATUS bit 2 holds 1 from that cycle. The
+clear ends just before the 16th crossing that starts in cycle ``d + 10`` or
+later, and that crossing is the first one after the clear. STATUS bit 2
+holds 0 again from phase 3 of the last crossing of the clear (two cycles
+after its phase 1), which with regular strobes is 6 cycles before the first
+crossing after the clear. A crossing counts only if the crossing before it
+has a phase-1 cycle, because the count follows the markers that the regions
+receive one crossing ahead. Only a strobe error makes a crossing
 without one: an extra strobe one cycle after another strobe leaves a
 one-cycle crossing, and the crossing after it is not counted. For example,
 when crossings start in cycles ``d + 1``, ``d + 10``, ``d + 19`` and so on,
@@ -493,7 +497,11 @@ the first crossing after the clear is the one that starts in cycle
 ``d + 145``. With an extra strobe in cycle ``d + 47``, one cycle after the
 regular one in ``d + 46``, the crossing that starts in ``d + 47`` is not
 counted, the regular crossings after it start in ``d + 55``, ``d + 64`` and
-so on, and the first crossing after the clear again starts in ``d + 145``. Data events queued before the clear whose
+so on, and the first crossing after the clear again starts in ``d + 145``.
+A clear frame decoded while a clear runs starts the count again, so the clear
+ends as for the later frame and STATUS bit 2 stays set until then.
+
+Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
@@ -501,7 +509,9 @@ records than its header says. Its data words stop at its last full word, so
 its last record can be incomplete and no zero fill follows it. A receiver
 closes such an event at the next header. Slots are all returned when the clear ends,
 ``V`` is set as above, and triggers whose selected crossing is older become
-incomplete events. Overflow history and internal trigger map are emptied.
+incomplete events. The overflow history and the internal trigger map are
+held empty while the clear runs, so hit-OR and injection marks that arrive
+meanwhile are dropped (see LATENCY for the cycle in which a mark arrives).
 
 Broadcast timing
 ~~~~~~~~~~~~~~~~
