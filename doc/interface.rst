@@ -194,9 +194,11 @@ the record is lost and counted in ``CNT_LOST_RECORDS``, and the event of any
 trigger that selects that crossing carries the overflow flag.
 
 An entry that no trigger selects is freed ``L + D_EXP`` crossings after its
-crossing, where ``L`` is the latency and ``D_EXP`` is 8. An entry that a
+crossing ``c``, where ``L`` is the latency and ``D_EXP`` is 8. It is free for
+the record of crossing ``c + L + D_EXP + 1`` and later. An entry that a
 trigger selects is kept until it is read out. Short crossings can delay the
-freeing within a limit (see Expiry limit).
+freeing within a limit (see Expiry limit), and so can a latency decrease
+(see LATENCY).
 
 Command link
 ------------
@@ -299,12 +301,13 @@ Commands
   and no-op frames may come between them. Any other frame, including a bad
   frame or a continuation out of order, cuts the write short. The write is then
   dropped and counted as a command error, and the interrupting frame is handled
-  as usual. A continuation with no open write, a continuation whose bit 4 is
-  set, and a write to an unknown or read-only address are command errors. A
-  continuation with bit 4 set also cuts an open write short. A bad frame or a
-  continuation that cuts a write short therefore counts two command errors,
-  one for the write and one for itself. The
-  write takes effect when continuation 3 is decoded.
+  as usual. A continuation with no open write and a continuation whose bit 4
+  is set are command errors. A write to an unknown or read-only address takes
+  its continuations as usual and counts one command error when its
+  continuation 3 is decoded. A continuation with bit 4 set also cuts an open
+  write short. A bad frame or a continuation that cuts a write short
+  therefore counts two command errors, one for the write and one for itself.
+  The write takes effect when continuation 3 is decoded.
 * **Register read** of a defined address queues a reply, which leaves as a
   service frame (see Frame scheduling). A read of an undefined address is a
   command error and gives no reply. Replies leave in the order of their reads,
@@ -368,20 +371,25 @@ lost in a crossing. The C header ``sw/sgr_regs.h`` gives the same map.
 
 LATENCY
   A write is accepted only if its value is 32 to MAX_LATENCY and nothing is in
-  flight: no trigger between the decoder and the trigger table, no queued or
-  unfinished event, and no pending internal trigger. Otherwise the register
-  keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
-  A rejected latency write is not a command error. For a write whose
-  continuation 3 is decoded in cycle ``d``, an internal trigger is pending
-  when its mark has reached the trigger map by cycle ``d + 2`` and its trigger
-  has not yet been issued. The mark of an auto-triggered injection due in port
-  cycle ``P`` arrives in cycle ``P - 8``, so an armed injection due in
-  ``d + 11`` or later does not block the write. The hit-OR mark of crossing
-  ``c`` arrives 25 cycles after ``c`` starts, or 26 when an injection mark
-  arrives in the same cycle. A mark that arrives after an accepted write is
-  triggered at ``s + L`` with the new latency. After an accepted decrease
-  the stamps that the expiry skipped are expired at up to 8 a crossing, so
-  they are all free within ``ceil((L_old - L_new) / 8) + 1`` crossings.
+  flight: no trigger between the decoder and the trigger table, no event in
+  the event queue, no event that holds a slot (see Trigger control), and no
+  pending internal trigger. Otherwise the register keeps its value, STATUS bit
+  1 is set and ``CNT_LATENCY_REJECTS`` counts it. The range applies to bits
+  8:0, and the reserved bits of the written value are ignored as in every
+  register, so a write of 0xFE64 sets 100. A rejected latency write is not a
+  command error. For a write whose continuation 3 is decoded in cycle ``d``,
+  an internal trigger is pending when its mark has reached the trigger map by
+  cycle ``d + 2`` and its trigger has not yet been issued. The mark of an
+  auto-triggered injection due in port cycle ``P`` arrives in cycle ``P - 8``,
+  so an armed injection due in ``d + 11`` or later does not block the write.
+  The hit-OR mark of crossing ``c`` arrives 25 cycles after ``c`` starts, or
+  26 when an injection mark arrives in the same cycle. A mark that arrives
+  after an accepted write is triggered at ``s + L`` with the new latency.
+  After an accepted decrease the stamps that the expiry skipped are expired at
+  up to 8 a crossing, so they are all free within
+  ``ceil((L_old - L_new) / 8) + 1`` crossings. The expiry takes the stamps in
+  order, so entries that fall due during the catch-up are freed after the
+  skipped stamps, up to ``ceil((L_old - L_new) / 8) + 1`` crossings late.
 
 CTRL
   Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only
