@@ -574,8 +574,9 @@ Injection and self-trigger
 An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
 ``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
 high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
-set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
-frame decoded before the first has fired is ignored.
+set, crossing ``c3 + delay`` is marked in the trigger map. INJ_CONF and CTRL
+bit 3 are read when the injection frame is decoded. Another injection frame
+decoded before the first has fired is ignored.
 
 A clear frame decoded in cycle ``d`` cancels a pending injection whose port
 cycle (the cycle in which ``o_inject`` would be high) is ``d + 11`` or later.
@@ -589,7 +590,9 @@ frames decoded during a clear are ignored.
 Every new record, including one lost to a full buffer, also raises one of four
 hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
 ``j``). With CTRL bit 4 set and SELFTRIG bit ``h`` set, the crossing is marked
-in the trigger map. Bit 0 of SELFTRIG has no effect.
+in the trigger map. Bit 0 of SELFTRIG has no effect. The hit-OR of crossing
+``c`` uses CTRL bit 4 and SELFTRIG as set by writes whose continuation 3 is
+decoded by the cycle 21 cycles after ``c`` starts.
 
 Pixel configuration
 -------------------
@@ -600,17 +603,21 @@ chain runs from row 0 to the top row, ``34 REGION_ROWS`` bits. Within a region
 the segment is ``{group[1:0], inject_enable[15:0], mask[15:0]}``, and a shift
 moves every bit one place towards the top (bit 33 of row ``y`` into bit 0 of
 row ``y + 1``). The active configuration is reset to all zeros and changes only
-at a load.
+at a load. A reset also clears every chain to zeros.
 
 * A PIXCFG_DATA write shifts its 16 bits, bit 15 first, into the chain of the
   selected column, or of every column when the all-columns bit is set.
 * A PIXCFG_DATA read shifts the selected column's chain 16 times, feeding the
   bit that leaves the top back into the bottom, and replies with the 16 bits
   that left, the first in bit 15. Reading ``34 REGION_ROWS`` bits leaves the
-  chain as it was.
+  chain as it was. A read uses the column field whatever the all-columns bit
+  holds.
 * Global pulse bit 2 loads the chain into the active configuration, and bit 3
   captures the active configuration into the chain. With both bits set the two
   exchange their contents.
+
+An access to a column at or above REGION_COLS, other than a write with the
+all-columns bit set, shifts no chain, and its read replies 0.
 
 For a global pulse frame decoded in cycle ``d``, the new active configuration
 applies to hits dated to port cycle ``d + 9`` and later (conversions from
@@ -652,13 +659,13 @@ Bits    Field
 ======= =====================================================================
 
 The record count is the number of records of the selected crossing, up to
-1024. An event with more records sends 1024 of them, sets truncated, and
-``CNT_TRUNCATED`` counts it. With format bit 0 the records sent can be any
-1024 of the crossing's records, and with format bit 1 they are the first 1024
-in raster order (see Cluster building). The count is made while the event is
-built, in a cycle that the ports do not show, so a read of
-``CNT_TRUNCATED`` decoded between the event's trigger and the arrival of its
-last data word may see the count with or without it.
+1024, and 0 in a header-only event. An event with more records sends 1024 of
+them, sets truncated, and ``CNT_TRUNCATED`` counts it. With format bit 0 the
+records sent can be any 1024 of the crossing's records, and with format bit 1
+they are the first 1024 in raster order (see Cluster building). The count is
+made while the event is built, in a cycle that the ports do not show, so a
+read of ``CNT_TRUNCATED`` decoded between the event's trigger and the arrival
+of its last data word may see the count with or without it.
 
 Record code
 ~~~~~~~~~~~
