@@ -369,6 +369,33 @@ Address Name                Access TMR Reset           Fields
 Counters saturate at 0xFFFF. ``CNT_LOST_RECORDS`` adds the number of records
 lost in a crossing. The C header ``sw/sgr_regs.h`` gives the same map.
 
+A counter holds each increment from the cycle given below (see Frame
+scheduling for the cycle whose value a read reports). Here ``d`` is the
+decode cycle of the frame concerned, and a trigger of a frame decoded in
+``d`` is decided in cycle ``d + 4 + k`` (see Broadcast timing).
+
+=================== ===================================================================
+Counter             Holds an increment from
+=================== ===================================================================
+CNT_DROPPED         ``d + 6 + k`` for a trigger dropped when it is decided. A data
+                    event that a clear turns into a dropped event is held from two
+                    cycles after it leaves the event queue, which is before the frame
+                    of its header is filled (see Leaving the event queue). Drops of
+                    both kinds in one cycle are counted one cycle apart, so an
+                    increment can come up to 64 cycles later than this.
+CNT_INCOMPLETE      ``d + 6 + k`` for a trigger decided as incomplete
+CNT_LOST_RECORDS    24 cycles after the start of the crossing whose records were lost
+CNT_TRUNCATED       see Header
+CNT_CMD_ERRORS      ``d + 2`` for an error that the decoder finds, and ``d + 3`` for
+                    the second error of a frame, a write to an unknown or read-only
+                    address, a read of an undefined address and a pixel
+                    configuration access, load or capture while STATUS bit 3 is set
+CNT_LOCK_LOSSES     ``d + 2``, with ``d`` the decode cycle of the frame that loses lock
+CNT_STROBE_ERRORS   two cycles after a strobe in a cycle that does not follow phase 8,
+                    or after the phase-0 cycle that follows a phase 8 without a strobe
+CNT_REPLY_DROPS     see Frame scheduling
+=================== ===================================================================
+
 LATENCY
   A write is accepted only if its value is 32 to MAX_LATENCY and nothing is in
   flight: no trigger between the decoder and the trigger table, no event in
@@ -997,7 +1024,9 @@ and any capture ended at least 32 cycles before the read is decoded in cycle
 enters up to 31 cycles later. When the reply of an ordinary read enters in
 the same cycle, that one goes first and the PIXCFG_DATA reply follows in the
 next cycle. If the FIFO is full when the PIXCFG_DATA reply enters, it is
-dropped, but the chain has been shifted all the same.
+dropped, but the chain has been shifted all the same. ``CNT_REPLY_DROPS``
+holds that drop from two cycles after the reply enters, so from cycle
+``d + 487`` when it enters in ``d + 485``.
 
 A frame takes its reply or its counter value when the framer fills it, which
 is ``7 - l`` cycles before the lane byte that carries the frame's first bit
