@@ -194,9 +194,11 @@ the record is lost and counted in ``CNT_LOST_RECORDS``, and the event of any
 trigger that selects that crossing carries the overflow flag.
 
 An entry that no trigger selects is freed ``L + D_EXP`` crossings after its
-crossing, where ``L`` is the latency and ``D_EXP`` is 8. An entry that a
+crossing ``c``, where ``L`` is the latency and ``D_EXP`` is 8. It is free for
+the record of crossing ``c + L + D_EXP + 1`` and later. An entry that a
 trigger selects is kept until it is read out. Short crossings can delay the
-freeing within a limit (see Expiry limit).
+freeing within a limit (see Expiry limit), and so can a latency decrease
+(see LATENCY).
 
 Command link
 ------------
@@ -299,12 +301,13 @@ Commands
   and no-op frames may come between them. Any other frame, including a bad
   frame or a continuation out of order, cuts the write short. The write is then
   dropped and counted as a command error, and the interrupting frame is handled
-  as usual. A continuation with no open write, a continuation whose bit 4 is
-  set, and a write to an unknown or read-only address are command errors. A
-  continuation with bit 4 set also cuts an open write short. A bad frame or a
-  continuation that cuts a write short therefore counts two command errors,
-  one for the write and one for itself. The
-  write takes effect when continuation 3 is decoded.
+  as usual. A continuation with no open write and a continuation whose bit 4
+  is set are command errors. A write to an unknown or read-only address takes
+  its continuations as usual and counts one command error when its
+  continuation 3 is decoded. A continuation with bit 4 set also cuts an open
+  write short. A bad frame or a continuation that cuts a write short
+  therefore counts two command errors, one for the write and one for itself.
+  The write takes effect when continuation 3 is decoded.
 * **Register read** of a defined address queues a reply, which leaves as a
   service frame (see Frame scheduling). A read of an undefined address is a
   command error and gives no reply. Replies leave in the order of their reads,
@@ -346,7 +349,8 @@ Address Name                Access TMR Reset           Fields
 0x06    PIXCFG_CTRL         RW     yes 0x0000          6:0 column, 7 all columns
 0x07    PIXCFG_DATA         RW     no  (none)          15:0 16 chain bits in or out
 0x08    STATUS              RO     no  0x0000          0 locked, 1 latency write rejected (sticky),
-                                                       2 clear in progress, 3 pixel configuration busy
+                                                       2 clear in progress (see Clear),
+                                                       3 pixel configuration busy
 0x10    CNT_TRIGGERS        RO     no  0               events queued
 0x11    CNT_DROPPED         RO     no  0               events flagged dropped
 0x12    CNT_LOST            RO     no  0               triggers lost to a full event queue
@@ -365,22 +369,54 @@ Address Name                Access TMR Reset           Fields
 Counters saturate at 0xFFFF. ``CNT_LOST_RECORDS`` adds the number of records
 lost in a crossing. The C header ``sw/sgr_regs.h`` gives the same map.
 
+A counter holds each increment from the cycle given below (see Frame
+scheduling for the cycle whose value a read reports). Here ``d`` is the
+decode cycle of the frame concerned, and a trigger of a frame decoded in
+``d`` is decided in cycle ``d + 4 + k`` (see Broadcast timing).
+
+=================== ===================================================================
+Counter             Holds an increment from
+=================== ===================================================================
+CNT_DROPPED         ``d + 6 + k`` for a trigger dropped when it is decided. A data
+                    event that a clear turns into a dropped event is held from two
+                    cycles after it leaves the event queue, which is before the frame
+                    of its header is filled (see Leaving the event queue). Drops of
+                    both kinds in one cycle are counted one cycle apart, so an
+                    increment can come up to 64 cycles later than this.
+CNT_INCOMPLETE      ``d + 6 + k`` for a trigger decided as incomplete
+CNT_LOST_RECORDS    24 cycles after the start of the crossing whose records were lost
+CNT_TRUNCATED       see Header
+CNT_CMD_ERRORS      ``d + 2`` for an error that the decoder finds, and ``d + 3`` for
+                    the second error of a frame, a write to an unknown or read-only
+                    address, a read of an undefined address and a pixel
+                    configuration access, load or capture while STATUS bit 3 is set
+CNT_LOCK_LOSSES     ``d + 2``, with ``d`` the decode cycle of the frame that loses lock
+CNT_STROBE_ERRORS   two cycles after a strobe in a cycle that does not follow phase 8,
+                    or after the phase-0 cycle that follows a phase 8 without a strobe
+CNT_REPLY_DROPS     see Frame scheduling
+=================== ===================================================================
+
 LATENCY
   A write is accepted only if its value is 32 to MAX_LATENCY and nothing is in
-  flight: no trigger between the decoder and the trigger table, no queued or
-  unfinished event, and no pending internal trigger. Otherwise the register
-  keeps its value, STATUS bit 1 is set and ``CNT_LATENCY_REJECTS`` counts it.
-  A rejected latency write is not a command error. For a write whose
-  continuation 3 is decoded in cycle ``d``, an internal trigger is pending
-  when its mark has reached the trigger map by cycle ``d + 2`` and its trigger
-  has not yet been issued. The mark of an auto-triggered injection due in port
-  cycle ``P`` arrives in cycle ``P - 8``, so an armed injection due in
-  ``d + 11`` or later does not block the write. The hit-OR mark of crossing
-  ``c`` arrives 25 cycles after ``c`` starts, or 26 when an injection mark
-  arrives in the same cycle. A mark that arrives after an accepted write is
-  triggered at ``s + L`` with the new latency. After an accepted decrease
-  the stamps that the expiry skipped are expired at up to 8 a crossing, so
-  they are all free within ``ceil((L_old - L_new) / 8) + 1`` crossings.
+  flight: no trigger between the decoder and the trigger table, no event in
+  the event queue, no event that holds a slot (see Trigger control), and no
+  pending internal trigger. Otherwise the register keeps its value, STATUS bit
+  1 is set and ``CNT_LATENCY_REJECTS`` counts it. The range applies to bits
+  8:0, and the reserved bits of the written value are ignored as in every
+  register, so a write of 0xFE64 sets 100. A rejected latency write is not a
+  command error. For a write whose continuation 3 is decoded in cycle ``d``,
+  an internal trigger is pending when its mark has reached the trigger map by
+  cycle ``d + 2`` and its trigger has not yet been issued. The mark of an
+  auto-triggered injection due in port cycle ``P`` arrives in cycle ``P - 8``,
+  so an armed injection due in ``d + 11`` or later does not block the write.
+  The hit-OR mark of crossing ``c`` arrives 25 cycles after ``c`` starts, or
+  26 when an injection mark arrives in the same cycle. A mark that arrives
+  after an accepted write is triggered at ``s + L`` with the new latency.
+  After an accepted decrease the stamps that the expiry skipped are expired at
+  up to 8 a crossing, so they are all free within
+  ``ceil((L_old - L_new) / 8) + 1`` crossings. The expiry takes the stamps in
+  order, so entries that fall due during the catch-up are freed after the
+  skipped stamps, up to ``ceil((L_old - L_new) / 8) + 1`` crossings late.
 
 CTRL
   Active lanes ``A`` is the field plus one, limited to N_LANES. Change it only
@@ -481,11 +517,14 @@ Clear
 A clear empties every region buffer and column FIFO, the event builder and
 the cluster builder (see Cluster building for the headers held there). If its
 frame is decoded in cycle ``d``, the clear starts in cycle ``d + 3``, when
-STATUS bit 2 is set and the event being sent ends. It ends just before
-the 16th crossing that starts in cycle ``d + 10`` or later, and that crossing
-is the first one after the clear. A crossing counts only if the crossing
-before it has a phase-1 cycle, because the count follows the markers that the
-regions receive one crossing ahead. Only a strobe error makes a crossing
+the event being sent ends, and STATUS bit 2 holds 1 from that cycle. The
+clear ends just before the 16th crossing that starts in cycle ``d + 10`` or
+later, and that crossing is the first one after the clear. STATUS bit 2
+holds 0 again from phase 3 of the last crossing of the clear (two cycles
+after its phase 1), which with regular strobes is 6 cycles before the first
+crossing after the clear. A crossing counts only if the crossing before it
+has a phase-1 cycle, because the count follows the markers that the regions
+receive one crossing ahead. Only a strobe error makes a crossing
 without one: an extra strobe one cycle after another strobe leaves a
 one-cycle crossing, and the crossing after it is not counted. For example,
 when crossings start in cycles ``d + 1``, ``d + 10``, ``d + 19`` and so on,
@@ -493,7 +532,11 @@ the first crossing after the clear is the one that starts in cycle
 ``d + 145``. With an extra strobe in cycle ``d + 47``, one cycle after the
 regular one in ``d + 46``, the crossing that starts in ``d + 47`` is not
 counted, the regular crossings after it start in ``d + 55``, ``d + 64`` and
-so on, and the first crossing after the clear again starts in ``d + 145``. Data events queued before the clear whose
+so on, and the first crossing after the clear again starts in ``d + 145``.
+A clear frame decoded while a clear runs starts the count again, so the clear
+ends as for the later frame and STATUS bit 2 stays set until then.
+
+Data events queued before the clear whose
 header has not left are sent as header-only events flagged dropped, and each
 is counted in ``CNT_DROPPED`` as it leaves the queue, which in PRBS mode is
 after the mode ends. The event being sent ends at once, so it carries fewer
@@ -501,7 +544,9 @@ records than its header says. Its data words stop at its last full word, so
 its last record can be incomplete and no zero fill follows it. A receiver
 closes such an event at the next header. Slots are all returned when the clear ends,
 ``V`` is set as above, and triggers whose selected crossing is older become
-incomplete events. Overflow history and internal trigger map are emptied.
+incomplete events. The overflow history and the internal trigger map are
+held empty while the clear runs, so hit-OR and injection marks that arrive
+meanwhile are dropped (see LATENCY for the cycle in which a mark arrives).
 
 Broadcast timing
 ~~~~~~~~~~~~~~~~
@@ -556,8 +601,9 @@ Injection and self-trigger
 An injection frame whose ``n3`` arrives in crossing ``c3`` fires at crossing
 ``c3 + delay`` and phase ``phase`` of INJ_CONF. In that cycle ``o_inject`` is
 high for one cycle on every pixel whose injection enable is set. With CTRL bit 3
-set, crossing ``c3 + delay`` is marked in the trigger map. Another injection
-frame decoded before the first has fired is ignored.
+set, crossing ``c3 + delay`` is marked in the trigger map. INJ_CONF and CTRL
+bit 3 are read when the injection frame is decoded. Another injection frame
+decoded before the first has fired is ignored.
 
 A clear frame decoded in cycle ``d`` cancels a pending injection whose port
 cycle (the cycle in which ``o_inject`` would be high) is ``d + 11`` or later.
@@ -571,7 +617,9 @@ frames decoded during a clear are ignored.
 Every new record, including one lost to a full buffer, also raises one of four
 hit-OR lines, chosen by its region's group. For each crossing the four lines form an index ``h`` (line ``j`` is bit
 ``j``). With CTRL bit 4 set and SELFTRIG bit ``h`` set, the crossing is marked
-in the trigger map. Bit 0 of SELFTRIG has no effect.
+in the trigger map. Bit 0 of SELFTRIG has no effect. The hit-OR of crossing
+``c`` uses CTRL bit 4 and SELFTRIG as set by writes whose continuation 3 is
+decoded by the cycle 21 cycles after ``c`` starts.
 
 Pixel configuration
 -------------------
@@ -582,17 +630,21 @@ chain runs from row 0 to the top row, ``34 REGION_ROWS`` bits. Within a region
 the segment is ``{group[1:0], inject_enable[15:0], mask[15:0]}``, and a shift
 moves every bit one place towards the top (bit 33 of row ``y`` into bit 0 of
 row ``y + 1``). The active configuration is reset to all zeros and changes only
-at a load.
+at a load. A reset also clears every chain to zeros.
 
 * A PIXCFG_DATA write shifts its 16 bits, bit 15 first, into the chain of the
   selected column, or of every column when the all-columns bit is set.
 * A PIXCFG_DATA read shifts the selected column's chain 16 times, feeding the
   bit that leaves the top back into the bottom, and replies with the 16 bits
   that left, the first in bit 15. Reading ``34 REGION_ROWS`` bits leaves the
-  chain as it was.
+  chain as it was. A read uses the column field whatever the all-columns bit
+  holds.
 * Global pulse bit 2 loads the chain into the active configuration, and bit 3
   captures the active configuration into the chain. With both bits set the two
   exchange their contents.
+
+An access to a column at or above REGION_COLS, other than a write with the
+all-columns bit set, shifts no chain, and its read replies 0.
 
 For a global pulse frame decoded in cycle ``d``, the new active configuration
 applies to hits dated to port cycle ``d + 9`` and later (conversions from
@@ -634,13 +686,13 @@ Bits    Field
 ======= =====================================================================
 
 The record count is the number of records of the selected crossing, up to
-1024. An event with more records sends 1024 of them, sets truncated, and
-``CNT_TRUNCATED`` counts it. With format bit 0 the records sent can be any
-1024 of the crossing's records, and with format bit 1 they are the first 1024
-in raster order (see Cluster building). The count is made while the event is
-built, in a cycle that the ports do not show, so a read of
-``CNT_TRUNCATED`` decoded between the event's trigger and the arrival of its
-last data word may see the count with or without it.
+1024, and 0 in a header-only event. An event with more records sends 1024 of
+them, sets truncated, and ``CNT_TRUNCATED`` counts it. With format bit 0 the
+records sent can be any 1024 of the crossing's records, and with format bit 1
+they are the first 1024 in raster order (see Cluster building). The count is
+made while the event is built, in a cycle that the ports do not show, so a
+read of ``CNT_TRUNCATED`` decoded between the event's trigger and the arrival
+of its last data word may see the count with or without it.
 
 Record code
 ~~~~~~~~~~~
@@ -972,7 +1024,9 @@ and any capture ended at least 32 cycles before the read is decoded in cycle
 enters up to 31 cycles later. When the reply of an ordinary read enters in
 the same cycle, that one goes first and the PIXCFG_DATA reply follows in the
 next cycle. If the FIFO is full when the PIXCFG_DATA reply enters, it is
-dropped, but the chain has been shifted all the same.
+dropped, but the chain has been shifted all the same. ``CNT_REPLY_DROPS``
+holds that drop from two cycles after the reply enters, so from cycle
+``d + 487`` when it enters in ``d + 485``.
 
 A frame takes its reply or its counter value when the framer fills it, which
 is ``7 - l`` cycles before the lane byte that carries the frame's first bit
