@@ -8,6 +8,7 @@ export NUM_CORES ?= 3
 # Sources
 export VERILOG_FILES = $(addprefix $(SGR_ROOT)/,$(shell grep -v '^\#' $(SGR_ROOT)/rtl/sgr_top.f))
 export SDC_FILE = $(SGR_ROOT)/syn/pnr/sgr.sdc
+export SGR_PORT_DELAYS = $(SGR_ROOT)/syn/port_delays
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

@@ -50,6 +50,53 @@ set_input_delay -min $io_min -clock core_clock -reference_pin $reference $data_i
 set_output_delay -max $output_max -clock core_clock -reference_pin $reference [all_outputs]
 set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
 
+# Budgets from the parents' timing
+# A port whose signal passes through logic in the parent (a decode, a mux or
+# a combinational handshake) can need more than the default share, and make
+# synth lists what each parent needs in the port delay file (SGR_PORT_DELAYS,
+# set by common.mk). A listed port of this block gets the larger of the two
+# maximum delays. The file is read as strictly as synthesis reads it, so a
+# line that does not parse or a pattern that names no port of this block
+# stops the run.
+array set port_max {}
+foreach port $data_inputs {
+  set port_max([get_full_name $port]) $input_max
+}
+foreach port [all_outputs] {
+  set port_max([get_full_name $port]) $output_max
+}
+set delay_file [open $::env(SGR_PORT_DELAYS) r]
+while {[gets $delay_file line] >= 0} {
+  if {[regexp {^\s*(#|$)} $line]} {
+    continue
+  }
+  if {![regexp {^(\S+)\s+(\S+)\s+(input|output)\s+([0-9]+)$} $line -> block pattern kind delay]} {
+    error "port_delays: cannot parse '$line'"
+  }
+  if {$block ne $::env(DESIGN_NAME)} {
+    continue
+  }
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    error "port_delays: no port $pattern on $block"
+  }
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {[get_property $port direction] ne $kind || ![info exists port_max($name)]} {
+      error "port_delays: $name of $block is no data $kind"
+    }
+    if {$delay > $port_max($name)} {
+      set port_max($name) $delay
+      if {$kind eq "input"} {
+        set_input_delay -max $delay -clock core_clock -reference_pin $reference $port
+      } else {
+        set_output_delay -max $delay -clock core_clock -reference_pin $reference $port
+      }
+    }
+  }
+}
+close $delay_file
+
 # Inputs launched inside a macro's clock tree
 # The pixel TDCs sit over their region and run on the region's own clock
 # tree, so a TDC input is launched by the edge at the region's internal
@@ -97,8 +144,8 @@ if {[info exists ::env(SGR_MACRO_INPUTS)] && $::env(SGR_MACRO_INPUTS) ne ""} {
     if {$macro_clock eq ""} {
       error "[get_full_name $port] feeds no macro"
     }
-    set_input_delay -max [expr {$input_max + $insertion_max}] -clock core_clock \
-      -reference_pin $macro_clock $port
+    set_input_delay -max [expr {$port_max([get_full_name $port]) + $insertion_max}] \
+      -clock core_clock -reference_pin $macro_clock $port
     set_input_delay -min $insertion_min -clock core_clock -reference_pin $macro_clock $port
   }
 }
