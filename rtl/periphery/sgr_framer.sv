@@ -2,7 +2,9 @@
 // lane slot the scheduler fills one frame per lane in logical order. Each
 // lane scrambles its payloads and packs four frames into 33 bytes. A 33-cycle
 // sequencer drives build, scramble, place and insert for all lanes at once,
-// so the lanes stay in lockstep. PRBS mode replaces the bytes on every lane.
+// so the lanes stay in lockstep. PRBS mode holds the scheduler and replaces
+// the bytes of every lane from one gearbox group boundary to another, so no
+// frame is cut and the frame grid is the same after the mode as before.
 module sgr_framer
   import sgr_pkg::*;
 #(
@@ -34,6 +36,17 @@ module sgr_framer
   localparam int unsigned SCRAMBLE_LEAD = 2;
   localparam int unsigned PLACE_LEAD = 1;
 
+  // Idle slots after PRBS mode. A receiver needs 32 of them to regain block
+  // lock and one more to fill its descrambler, and we keep the rest as margin.
+  localparam int unsigned PRBS_RESUME_SLOTS = 64;
+  localparam int unsigned RESUME_COUNT_W = $clog2(PRBS_RESUME_SLOTS);
+
+  typedef enum logic [1:0] {
+    LINK_FRAMES,
+    LINK_PRBS,
+    LINK_RESUME
+  } link_mode_e;
+
   // Sequencer position where frame j of a period would be built
   function automatic logic [POS_W-1:0] step_pos(input int unsigned j, input int unsigned lead);
     return POS_W'(((j * FRAME_W) / BYTE_W + GEARBOX_CYCLES - lead) % GEARBOX_CYCLES);
@@ -45,7 +58,8 @@ module sgr_framer
   logic place;
   logic insert;
   logic [1:0] place_index;
-
+  logic group_build;
+  logic group_place;
 
   logic word_fifo_ready;
   logic word_fifo_valid;
@@ -67,13 +81,21 @@ module sgr_framer
   logic [N_LANES-1:0][FRAME_W-1:0] frames;
   logic [N_LANES-1:0][FRAME_W-1:0] scrambled;
   logic [N_LANES-1:0][BYTE_W-1:0] gear_bytes;
-  logic prbs_active;
+  logic prbs_request_r;
+  link_mode_e mode_r;
+  logic [RESUME_COUNT_W-1:0] resume_left_r;
+  logic slot_hold;
+  logic prbs_out_r;
   logic [BYTE_W-1:0] prbs_byte;
   logic [N_LANES*BYTE_W-1:0] lane_data_r;
 
   // The scheduler needs one cycle to start and one per lane
   if (BUILD_LEAD < SCRAMBLE_LEAD + N_LANES + 1) begin : g_lead_check
     $error("BUILD_LEAD too short for %0d lanes", N_LANES);
+  end
+
+  if (PRBS_RESUME_SLOTS < 2) begin : g_resume_check
+    $error("PRBS_RESUME_SLOTS must be at least 2");
   end
 
   // Step sequencer
@@ -91,6 +113,8 @@ module sgr_framer
     place = 1'b0;
     insert = 1'b0;
     place_index = '0;
+    group_build = (pos_r == step_pos(0, BUILD_LEAD));
+    group_place = (pos_r == step_pos(0, PLACE_LEAD));
     for (int j = 0; j < FRAMES_PER_GEARBOX; j++) begin
       if (pos_r == step_pos(j, BUILD_LEAD)) begin
         build = 1'b1;
@@ -167,7 +191,7 @@ module sgr_framer
       .i_rst_n          (i_rst_n),
       .i_build          (build),
       .i_active_lanes_m1(i_ctrl.active_lanes_m1),
-      .i_hold           (prbs_active),
+      .i_hold           (slot_hold),
       .i_service_ratio  (i_service_ratio),
       .i_word_valid     (word_fifo_valid),
       .i_word           (word_head),
@@ -200,13 +224,62 @@ module sgr_framer
     );
   end
 
+  // Link mode. The mode changes only at slot builds, and PRBS mode starts and
+  // ends only at the build of a group's first slot. The scheduler holds every
+  // slot that is built while the write is seen, in PRBS mode and in the
+  // resume slots.
+  assign slot_hold = prbs_request_r || (mode_r != LINK_FRAMES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prbs_request_r <= 1'b0;
+      mode_r <= LINK_FRAMES;
+      resume_left_r <= '0;
+    end else begin
+      prbs_request_r <= i_ctrl.prbs_enable;
+      if (build) begin
+        unique case (mode_r)
+          LINK_FRAMES: begin
+            if (group_build && prbs_request_r) begin
+              mode_r <= LINK_PRBS;
+            end
+          end
+          LINK_PRBS: begin
+            if (group_build && !prbs_request_r) begin
+              mode_r <= LINK_RESUME;
+              resume_left_r <= RESUME_COUNT_W'(PRBS_RESUME_SLOTS - 1);
+            end
+          end
+          LINK_RESUME: begin
+            if (group_build && prbs_request_r) begin
+              mode_r <= LINK_PRBS;
+            end else if (resume_left_r == RESUME_COUNT_W'(1)) begin
+              mode_r <= LINK_FRAMES;
+            end
+            resume_left_r <= resume_left_r - 1'b1;
+          end
+          default: mode_r <= LINK_FRAMES;
+        endcase
+      end
+    end
+  end
+
+  // The lanes switch when the group's first frame is inserted, while the
+  // gearbox buffer is empty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prbs_out_r <= 1'b0;
+    end else if (group_place) begin
+      prbs_out_r <= (mode_r == LINK_PRBS);
+    end
+  end
+
   // PRBS
   sgr_framer_prbs u_prbs (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_enable(i_ctrl.prbs_enable),
-      .o_active(prbs_active),
-      .o_byte  (prbs_byte)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_run  (prbs_out_r),
+      .o_byte (prbs_byte)
   );
 
   // Lane output
@@ -215,7 +288,7 @@ module sgr_framer
       lane_data_r <= '0;
     end else begin
       for (int lane = 0; lane < N_LANES; lane++) begin
-        lane_data_r[lane*BYTE_W+:BYTE_W] <= prbs_active ? prbs_byte : gear_bytes[lane];
+        lane_data_r[lane*BYTE_W+:BYTE_W] <= prbs_out_r ? prbs_byte : gear_bytes[lane];
       end
     end
   end
@@ -259,6 +332,52 @@ module sgr_framer
   a_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     insert && place_index == '0 && pos_r == '0 |-> ##GEARBOX_CYCLES insert);
+
+  // Hold of the frames on their way from the scheduler to the gearbox
+  logic scramble_held_r;
+  logic place_held_r;
+  int unsigned held_inserts_r;
+  logic after_prbs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scramble_held_r <= 1'b0;
+      place_held_r <= 1'b0;
+      held_inserts_r <= 0;
+      after_prbs_r <= 1'b0;
+    end else begin
+      if (scramble) begin
+        scramble_held_r <= u_sched.hold_r;
+      end
+      if (place) begin
+        place_held_r <= scramble_held_r;
+      end
+      if (insert && prbs_out_r) begin
+        after_prbs_r   <= 1'b1;
+        held_inserts_r <= 0;
+      end else if (insert && place_held_r) begin
+        held_inserts_r <= held_inserts_r + 1;
+      end else if (insert) begin
+        after_prbs_r <= 1'b0;
+      end
+    end
+  end
+
+  a_switch_at_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prbs_out_r != $past(
+      prbs_out_r
+  ) |-> insert && pos_r == step_pos(
+      0, 0
+  ));
+  a_filled_frame_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    insert && !place_held_r |-> !prbs_out_r [* (FRAME_W + BYTE_W - 1) / BYTE_W]);
+  a_no_frames_under_prbs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert && prbs_out_r |-> place_held_r);
+  a_resume_slots_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    insert && !place_held_r && after_prbs_r |->
+        held_inserts_r >= PRBS_RESUME_SLOTS);
 `endif
 
 endmodule

@@ -1,11 +1,11 @@
 // PRBS-31 generator, x^31 + x^28 + 1, eight bits a cycle with the first in
-// bit 7. Each new bit is s[30] XOR s[27] and shifts in at s[0]. The state is
-// set to all ones in the cycle the mode is entered.
+// bit 7. Each new bit is s[30] XOR s[27] and shifts in at s[0]. The state
+// waits at all ones while the generator is stopped, so the sequence restarts
+// from its beginning in the first cycle that it runs.
 module sgr_framer_prbs (
     input  logic       i_clk,
     input  logic       i_rst_n,
-    input  logic       i_enable,
-    output logic       o_active,
+    input  logic       i_run,
     output logic [7:0] o_byte
 );
 
@@ -13,7 +13,6 @@ module sgr_framer_prbs (
   localparam int unsigned TAP = 28;
   localparam int unsigned BYTE_W = 8;
 
-  logic active_r;
   logic [PRBS_W-1:0] state_r;
   logic [BYTE_W-1:0] next_bits;
 
@@ -27,25 +26,22 @@ module sgr_framer_prbs (
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
-      state_r  <= '1;
+      state_r <= '1;
+    end else if (i_run) begin
+      state_r <= {state_r[PRBS_W-1-BYTE_W:0], next_bits};
     end else begin
-      active_r <= i_enable;
-      if (i_enable && !active_r) begin
-        state_r <= '1;
-      end else if (active_r) begin
-        state_r <= {state_r[PRBS_W-1-BYTE_W:0], next_bits};
-      end
+      state_r <= '1;
     end
   end
 
-  assign o_active = active_r;
-  assign o_byte   = next_bits;
+  assign o_byte = next_bits;
 
   // Assertions
 `ifndef SYNTHESIS
   a_state_not_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != '0);
+  a_restart_from_ones :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> state_r == '1);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 // N_LANES-1, one lane per cycle, so logical frames are decided in order and
 // each FIFO is popped at most once a cycle. It keeps the lane slot count for
 // the alignment slots, the service ratio count and the counter rotation.
+// The hold is taken once per slot, so a held slot is idle on every lane.
 module sgr_framer_sched
   import sgr_pkg::*;
 #(
@@ -33,6 +34,7 @@ module sgr_framer_sched
   localparam logic [FRAME_W-1:0] ALIGN_FRAME = {SYNC_CTRL, CTRL_ALIGN, (WORD_W - 2)'(0)};
 
   logic busy_r;
+  logic hold_r;
   logic [LANE_W-1:0] lane_r;
   logic [1:0] active_m1_r;
   logic align_r;
@@ -68,7 +70,7 @@ module sgr_framer_sched
     if (busy_r && lane_active) begin
       if (align_r) begin
         frame = ALIGN_FRAME;
-      end else if (!i_hold) begin
+      end else if (!hold_r) begin
         counted = 1'b1;
         if (service_due && i_reply_valid) begin
           frame = {SYNC_CTRL, service_word(1'b1, i_reply.addr, i_reply.data)};
@@ -91,12 +93,14 @@ module sgr_framer_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
+      hold_r <= 1'b0;
       lane_r <= '0;
       active_m1_r <= '0;
       align_r <= 1'b0;
       slot_r <= '0;
     end else if (i_build) begin
       busy_r <= 1'b1;
+      hold_r <= i_hold;
       lane_r <= '0;
       active_m1_r <= i_active_lanes_m1;
       align_r <= (slot_r == '0);
@@ -161,6 +165,11 @@ module sgr_framer_sched
     busy_r |-> {1'b0, lane_r} < (LANE_W + 1)'(N_LANES));
   a_no_pop_in_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) align_r |-> !o_word_pop && !o_reply_pop);
+  a_no_pop_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_r |-> !o_word_pop && !o_reply_pop && !counter_sent && !counted);
+  a_hold_whole_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !i_build |=> $stable(hold_r));
 `endif
 
 endmodule
