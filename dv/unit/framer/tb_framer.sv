@@ -23,11 +23,37 @@ module tb_framer;
   localparam longint MAX_CYCLES = 400000;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
+  // Specification: PRBS mode. The framer's CTRL input is the register, which
+  // holds a write decoded in cycle d from cycle d + 2.
+  localparam longint CTRL_SEEN = 2;
+  localparam longint SWITCH_DELAY = 11;
+  localparam longint GROUP_CYCLES = 33;
+  localparam int unsigned GROUP_SLOTS = 4;
+  localparam int unsigned RESUME_SLOTS = 64;
+  localparam int unsigned DESCRAMBLER_BITS = 58;
+  localparam int unsigned PRBS_REF_BYTES = 4096;
+  localparam int unsigned MAX_EPISODES = 16;
+  // Relock search starts this many cycles before the frames resume
+  localparam longint RELOCK_LEAD = 4;
+
   typedef enum int {
     MARK_NONE,
     MARK_RESET,
     MARK_PRBS
   } mark_e;
+
+  typedef enum int {
+    SLOT_NORMAL,
+    SLOT_QUIET,
+    SLOT_PRBS,
+    SLOT_RESUME_FIRST
+  } slot_kind_e;
+
+  // Decode cycles of the writes that set and clear PRBS mode
+  typedef struct {
+    longint on;
+    longint off;
+  } episode_t;
 
   typedef struct {
     mark_e mark;
@@ -98,6 +124,7 @@ module tb_framer;
   int unsigned lanes;
   int unsigned ratio_eff;
   bit do_prbs;
+  int unsigned episode_count;
   int skew[N_LANES];
   longint cycle = 0;
   int errors = 0;
@@ -137,11 +164,15 @@ module tb_framer;
   longint counter_change[N_COUNTERS][$];
   logic [15:0] counter_hist[N_COUNTERS][$];
 
-  // PRBS capture
-  longint prbs_enter = NEVER;
-  longint prbs_exit = NEVER;
-  logic [7:0] prbs_bytes[N_LANES][$];
-  longint prbs_times[N_LANES][$];
+  // PRBS episodes and the line seen in them
+  episode_t episodes[$];
+  longint group_origin = NEVER;
+  logic [7:0] prbs_ref[$];
+  int prbs_checked[MAX_EPISODES][N_LANES];
+  bit relock_done[MAX_EPISODES][N_LANES];
+  bit relock_bits[MAX_EPISODES][N_LANES][$];
+  int relocks_checked = 0;
+  int quiet_slots = 0;
 
   // Lane receivers
   typedef struct {
@@ -153,10 +184,7 @@ module tb_framer;
   lane_entry_t delay_line[N_LANES][$];
   longint rx_bits[N_LANES][$];
   bit rx_locked[N_LANES];
-  bit rx_resync[N_LANES];
-  bit rx_discard[N_LANES];
   bit rx_in_reset[N_LANES];
-  bit rx_in_prbs[N_LANES];
   logic [57:0] rx_hist[N_LANES];
   rx_frame_t lane_frames[N_LANES][$];
 
@@ -213,7 +241,6 @@ module tb_framer;
     rx_frame_t f;
     rx_bits[lane].delete();
     rx_locked[lane] = 0;
-    rx_resync[lane] = (mark == MARK_PRBS);
     rx_hist[lane] = '1;
     f.mark = mark;
     f.sync = 0;
@@ -227,21 +254,11 @@ module tb_framer;
       if (e.data != 0) fail($sformatf("lane %0d not zero in reset", lane));
       if (!rx_in_reset[lane]) rx_reset(lane, MARK_RESET);
       rx_in_reset[lane] = 1;
-      rx_in_prbs[lane]  = 0;
       return;
     end
     rx_in_reset[lane] = 0;
-    if (e.t >= prbs_enter && e.t < prbs_exit) begin
-      if (!rx_in_prbs[lane]) rx_reset(lane, MARK_PRBS);
-      rx_in_prbs[lane] = 1;
-      prbs_bytes[lane].push_back(e.data);
-      prbs_times[lane].push_back(e.t);
-      return;
-    end
-    if (rx_in_prbs[lane]) begin
-      rx_in_prbs[lane] = 0;
-      rx_discard[lane] = 1;
-    end
+    prbs_byte_check(lane, e);
+    relock_collect(lane, e);
     for (int i = 7; i >= 0; i--) rx_bits[lane].push_back((e.t << 1) | longint'(e.data[i]));
 
     while (!rx_locked[lane] && rx_bits[lane].size() >= LOCK_HEADERS * FRAME_BITS) begin
@@ -256,20 +273,23 @@ module tb_framer;
         rx_locked[lane] = 1;
       end else begin
         longint b = rx_bits[lane].pop_front();
-        if (!rx_resync[lane] && b[0])
-          fail($sformatf("lane %0d sent ones before its first frame", lane));
+        if (b[0]) fail($sformatf("lane %0d sent ones before its first frame", lane));
       end
     end
 
     while (rx_locked[lane] && rx_bits[lane].size() >= FRAME_BITS) begin
       rx_frame_t f;
       longint b;
+      bit in_prbs;
       b = rx_bits[lane].pop_front();
       f.t = b >>> 1;
       f.sync[1] = b[0];
       b = rx_bits[lane].pop_front();
       f.sync[0] = b[0];
-      if (f.sync != SYNC_DATA && f.sync != SYNC_CTRL)
+      // The receiver keeps its block position through PRBS mode, and its
+      // descrambler takes the PRBS bits in payload positions as it finds them
+      in_prbs = (slot_kind(f.t) == SLOT_PRBS);
+      if (!in_prbs && f.sync != SYNC_DATA && f.sync != SYNC_CTRL)
         fail($sformatf("lane %0d bad sync header %b at t=%0d after lock", lane, f.sync, f.t));
       for (int i = 63; i >= 0; i--) begin
         logic y;
@@ -278,13 +298,139 @@ module tb_framer;
         f.payload[i] = y ^ rx_hist[lane][38] ^ rx_hist[lane][57];
         rx_hist[lane] = {rx_hist[lane][56:0], y};
       end
-      f.mark = MARK_NONE;
-      if (rx_discard[lane]) begin
-        // Descrambler history not yet filled from this stream
-        rx_discard[lane] = 0;
-      end else begin
-        lane_frames[lane].push_back(f);
+      f.mark = in_prbs ? MARK_PRBS : MARK_NONE;
+      lane_frames[lane].push_back(f);
+    end
+  endfunction
+
+  // PRBS mode windows, from the decode cycles and the gearbox groups
+  function automatic longint group_at(longint x);
+    longint k = (x - group_origin + GROUP_CYCLES - 1) / GROUP_CYCLES;
+    return group_origin + k * GROUP_CYCLES;
+  endfunction
+
+  function automatic longint prbs_start(episode_t e);
+    return group_at(e.on + SWITCH_DELAY);
+  endfunction
+
+  function automatic longint prbs_end(episode_t e);
+    return (e.off == NEVER) ? NEVER : group_at(e.off + SWITCH_DELAY);
+  endfunction
+
+  function automatic bit has_prbs(episode_t e);
+    return prbs_start(e) < prbs_end(e);
+  endfunction
+
+  function automatic longint quiet_end(episode_t e);
+    if (e.off == NEVER) return NEVER;
+    if (!has_prbs(e)) return e.off + SWITCH_DELAY;
+    return prbs_end(e) + longint'(RESUME_SLOTS / GROUP_SLOTS) * GROUP_CYCLES;
+  endfunction
+
+  // Kind of the lane slot that starts in cycle t
+  function automatic slot_kind_e slot_kind(longint t);
+    if (group_origin == NEVER) return SLOT_NORMAL;
+    foreach (episodes[i]) begin
+      if (has_prbs(episodes[i]) && t >= prbs_start(episodes[i]) && t < prbs_end(episodes[i]))
+        return SLOT_PRBS;
+    end
+    foreach (episodes[i]) begin
+      if (has_prbs(episodes[i]) && t == prbs_end(episodes[i])) return SLOT_RESUME_FIRST;
+    end
+    foreach (episodes[i]) begin
+      if (t >= episodes[i].on + SWITCH_DELAY && t < quiet_end(episodes[i])) return SLOT_QUIET;
+    end
+    return SLOT_NORMAL;
+  endfunction
+
+  function automatic int prbs_episode_at(longint t);
+    if (group_origin == NEVER) return -1;
+    foreach (episodes[i]) begin
+      if (has_prbs(episodes[i]) && t >= prbs_start(episodes[i]) && t < prbs_end(episodes[i]))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // Every lane sends PRBS-31 from all ones in exactly the cycles of the window
+  function automatic void prbs_byte_check(int lane, lane_entry_t e);
+    int i = prbs_episode_at(e.t);
+    longint k;
+    if (i < 0) return;
+    k = e.t - prbs_start(episodes[i]);
+    if (k >= longint'(prbs_ref.size())) begin
+      fail("PRBS window longer than the reference");
+    end else if (e.data != prbs_ref[k]) begin
+      fail($sformatf(
+           "lane %0d PRBS byte %0d of episode %0d is %h, expected %h",
+           lane,
+           k,
+           i,
+           e.data,
+           prbs_ref[k]
+           ));
+    end
+    prbs_checked[i][lane]++;
+  endfunction
+
+  // A receiver that lost lock in PRBS mode searches every bit position at once
+  // and locks on 32 consecutive valid sync headers. Its descrambler then needs
+  // one frame, so it must read every frame from the first data slot on.
+  function automatic void relock_collect(int lane, lane_entry_t e);
+    int unsigned need = (LOCK_HEADERS + 1) * FRAME_BITS + RELOCK_LEAD * 8 + FRAME_BITS;
+    foreach (episodes[i]) begin
+      longint from;
+      if (relock_done[i][lane] || !has_prbs(episodes[i]) || prbs_end(episodes[i]) == NEVER)
+        continue;
+      from = prbs_end(episodes[i]) - RELOCK_LEAD;
+      if (e.t < from) continue;
+      for (int b = 7; b >= 0; b--) relock_bits[i][lane].push_back(e.data[b]);
+      if (relock_bits[i][lane].size() >= need) begin
+        relock_done[i][lane] = 1;
+        relock_check(i, lane);
+        relock_bits[i][lane].delete();
       end
+    end
+  endfunction
+
+  function automatic void relock_check(int i, int lane);
+    longint window_end = prbs_end(episodes[i]) + (LOCK_HEADERS + 3) * FRAME_BITS / 8;
+    int found = -1;
+    int offset;
+    // The check needs a line without PRBS mode for its length
+    foreach (episodes[j]) begin
+      if (j != i && has_prbs(
+              episodes[j]
+          ) && prbs_start(
+              episodes[j]
+          ) >= prbs_end(
+              episodes[i]
+          ) && prbs_start(
+              episodes[j]
+          ) < window_end)
+        return;
+    end
+    for (
+        int p = 0; p + LOCK_HEADERS * FRAME_BITS <= relock_bits[i][lane].size() && found < 0; p++
+    ) begin
+      bit ok = 1;
+      for (int k = 0; k < LOCK_HEADERS && ok; k++) begin
+        if (relock_bits[i][lane][p+k*FRAME_BITS] == relock_bits[i][lane][p+k*FRAME_BITS+1]) ok = 0;
+      end
+      if (ok) found = p;
+    end
+    offset = found - int'(RELOCK_LEAD) * 8;
+    if (found < 0) begin
+      fail($sformatf("lane %0d: no block lock after PRBS episode %0d", lane, i));
+    end else if (((offset % int'(FRAME_BITS)) + int'(FRAME_BITS)) % int'(FRAME_BITS) != 0) begin
+      fail($sformatf(
+           "lane %0d: block lock at bit %0d off the frame grid after episode %0d", lane, offset, i
+           ));
+    end else if (offset + int'((LOCK_HEADERS + 1) * FRAME_BITS) > int'(RESUME_SLOTS * FRAME_BITS)) begin
+      fail($sformatf("lane %0d: block lock at bit %0d too late after episode %0d", lane, offset, i
+           ));
+    end else begin
+      relocks_checked++;
     end
   endfunction
 
@@ -405,8 +551,6 @@ module tb_framer;
   endfunction
 
   function automatic void sb_end_epoch(mark_e mark);
-    if (mark == MARK_PRBS && (exp_words.size() != 0 || exp_replies.size() != 0))
-      fail("words or replies outstanding when PRBS mode was entered");
     while (exp_words.size() != 0 && exp_words[0].epoch <= sb_epoch) void'(exp_words.pop_front());
     while (exp_replies.size() != 0 && exp_replies[0].epoch <= sb_epoch)
     void'(exp_replies.pop_front());
@@ -423,6 +567,8 @@ module tb_framer;
   function automatic void reassemble();
     forever begin
       int markers = 0;
+      int prbs_marks = 0;
+      slot_kind_e kind;
       bit all_align = 1;
       bit same_t = 1;
       longint t_min = NEVER;
@@ -431,7 +577,10 @@ module tb_framer;
       for (int l = lanes; l < N_LANES; l++) begin
         while (lane_frames[l].size() != 0) begin
           rx_frame_t f = lane_frames[l].pop_front();
-          if (f.mark == MARK_NONE && (f.sync != SYNC_CTRL || f.payload != 0))
+          logic [63:0] readable = (slot_kind(
+              f.t
+          ) == SLOT_RESUME_FIRST) ? f.payload[63-DESCRAMBLER_BITS:0] : f.payload;
+          if (f.mark == MARK_NONE && (f.sync != SYNC_CTRL || readable != 0))
             fail($sformatf("inactive lane %0d sent %b/%h", l, f.sync, f.payload));
         end
       end
@@ -441,11 +590,12 @@ module tb_framer;
       end
       for (int l = 0; l < lanes; l++) begin
         rx_frame_t f = lane_frames[l][0];
-        if (f.mark != MARK_NONE) markers++;
+        if (f.mark == MARK_RESET) markers++;
+        if (f.mark == MARK_PRBS) prbs_marks++;
         if (f.mark != MARK_NONE || f.sync != SYNC_CTRL || f.payload != {CTRL_ALIGN, 62'd0})
           all_align = 0;
         if (f.t != lane_frames[0][0].t) same_t = 0;
-        if (f.mark == MARK_NONE && f.t < t_min) t_min = f.t;
+        if (f.mark != MARK_RESET && f.t < t_min) t_min = f.t;
       end
 
       if (markers == lanes) begin
@@ -461,7 +611,9 @@ module tb_framer;
       if (!asm_synced) begin
         if (markers == 0 && all_align && same_t) begin
           asm_synced = 1;
-          asm_slot   = 0;
+          asm_slot = 0;
+          // An alignment slot starts a gearbox group
+          group_origin = lane_frames[0][0].t;
           if (asm_from_reset && lane_frames[0][0].t > release_cycle[sb_epoch] + FIRST_FRAME_BOUND)
             fail($sformatf(
                  "first frame at t=%0d, reset ended at %0d",
@@ -482,7 +634,7 @@ module tb_framer;
           end
           asm_from_reset = 0;
           for (int l = 0; l < lanes; l++) begin
-            if (lane_frames[l][0].mark == MARK_NONE && lane_frames[l][0].t == t_min)
+            if (lane_frames[l][0].mark != MARK_RESET && lane_frames[l][0].t == t_min)
               void'(lane_frames[l].pop_front());
           end
           continue;
@@ -492,22 +644,45 @@ module tb_framer;
       if (markers != 0) begin
         fail("stream break on some lanes only");
         for (int l = 0; l < lanes; l++) begin
-          if (lane_frames[l][0].mark == MARK_NONE) void'(lane_frames[l].pop_front());
+          if (lane_frames[l][0].mark != MARK_RESET) void'(lane_frames[l].pop_front());
         end
         continue;
       end
 
       // One lane slot, lanes in logical order
       if (!same_t) fail($sformatf("slot %0d not sent in lockstep", asm_slot));
+      if (prbs_marks != 0) begin
+        if (prbs_marks != lanes) fail("PRBS on some lanes only");
+        for (int l = 0; l < lanes; l++) void'(lane_frames[l].pop_front());
+        asm_slot++;
+        continue;
+      end
+      kind = slot_kind(lane_frames[0][0].t);
       for (int l = 0; l < lanes; l++) begin
         rx_frame_t f = lane_frames[l].pop_front();
-        if (asm_slot % longint'(ALIGN_INTERVAL) == 0) begin
+        if (kind == SLOT_RESUME_FIRST) begin
+          // Only the bits after the descrambler's span can be read
+          if (f.sync != SYNC_CTRL || f.payload[63-DESCRAMBLER_BITS:0] != 0)
+            fail($sformatf(
+                 "lane %0d first frame after PRBS mode %b/%h is not empty", l, f.sync, f.payload));
+        end else if (asm_slot % longint'(ALIGN_INTERVAL) == 0) begin
           if (f.sync != SYNC_CTRL || f.payload != {CTRL_ALIGN, 62'd0})
             fail($sformatf("lane %0d slot %0d is not an alignment frame", l, asm_slot));
+        end else if (kind == SLOT_QUIET) begin
+          if (f.sync != SYNC_CTRL || f.payload != 0)
+            fail($sformatf(
+                 "lane %0d slot %0d at t=%0d carries %b/%h while PRBS mode holds the link",
+                 l,
+                 asm_slot,
+                 f.t,
+                 f.sync,
+                 f.payload
+                 ));
         end else begin
           sb_frame(l, f);
         end
       end
+      if (kind != SLOT_NORMAL) quiet_slots++;
       asm_slot++;
       slots_seen++;
     end
@@ -718,37 +893,68 @@ module tb_framer;
   endtask
 
   task automatic check_prbs();
-    logic [7:0] model[$];
-    int found = -1;
-    prbs_model(int'(prbs_exit - prbs_enter) + 16, model);
-    for (int l = 0; l < N_LANES; l++) begin
-      int lane_found = -1;
-      for (int d = 1; d <= 8 && lane_found < 0; d++) begin
-        int checked = 0;
-        bit ok = 1;
-        foreach (prbs_bytes[l][i]) begin
-          longint k = prbs_times[l][i] - prbs_enter - longint'(d);
-          if (k >= 0) begin
-            checked++;
-            if (prbs_bytes[l][i] != model[k]) begin
-              ok = 0;
-              break;
-            end
-          end
-        end
-        if (ok && checked >= 400) lane_found = d;
+    int with_prbs = 0;
+    foreach (episodes[i]) begin
+      longint expected = has_prbs(
+          episodes[i]
+      ) ? prbs_end(
+          episodes[i]
+      ) - prbs_start(
+          episodes[i]
+      ) : 0;
+      if (has_prbs(episodes[i])) with_prbs++;
+      for (int l = 0; l < N_LANES; l++) begin
+        if (prbs_checked[i][l] != expected)
+          fail($sformatf(
+               "lane %0d sent %0d PRBS bytes in episode %0d, expected %0d",
+               l,
+               prbs_checked[i][l],
+               i,
+               expected
+               ));
       end
-      if (lane_found < 0) fail($sformatf("lane %0d does not send PRBS-31 from all ones", l));
-      else if (found >= 0 && lane_found != found) fail("PRBS lanes not in lockstep");
-      found = lane_found;
     end
+    if (with_prbs < 2) fail($sformatf("only %0d episodes reached PRBS mode", with_prbs));
+    if (relocks_checked < lanes)
+      fail($sformatf("only %0d relock searches checked", relocks_checked));
+  endtask
+
+  // PRBS mode in mid-event with replies waiting. Some episodes are short
+  // enough to end before a group boundary, and some start soon after the
+  // previous one, in its resume slots.
+  task automatic prbs_episode(int index);
+    episode_t e;
+    int hold;
+    word_rate  = 100;
+    burst_left = 2 + $urandom_range(10);
+    run_cycles(10 + $urandom_range(GROUP_CYCLES));
+    e.on  = cycle - CTRL_SEEN + 1;
+    e.off = NEVER;
+    episodes.push_back(e);
+    ctrl.prbs_enable <= 1'b1;
+    case ($urandom_range(
+        3
+    ))
+      0: hold = $urandom_range(40);
+      default: hold = 150 + $urandom_range(700);
+    endcase
+    word_rate  = $urandom_range(100);
+    reply_rate = $urandom_range(30);
+    run_cycles(hold + 1);
+    episodes[index].off = cycle - CTRL_SEEN + 1;
+    ctrl.prbs_enable <= 1'b0;
+    if ($urandom_range(3) == 0) traffic(100 + 100 * $urandom_range(3));
+    else traffic(1200);
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("active=%d", active_field)) active_field = N_LANES;
     if (!$value$plusargs("ratio=%d", ratio)) ratio = 64;
-    if (!$value$plusargs("prbs=%d", do_prbs)) do_prbs = 0;
+    if (!$value$plusargs("prbs=%d", episode_count)) episode_count = 0;
+    do_prbs = (episode_count != 0);
+    if (episode_count > MAX_EPISODES) $fatal(1, "at most %0d PRBS episodes", MAX_EPISODES);
+    prbs_model(PRBS_REF_BYTES, prbs_ref);
     void'($urandom(seed));
     lanes = (active_field < N_LANES) ? active_field : N_LANES;
     ratio_eff = (ratio == 0) ? 0 : (ratio < 4) ? 4 : ratio;
@@ -771,23 +977,10 @@ module tb_framer;
     drain();
 
     if (do_prbs) begin
-      run_cycles(50);
-      prbs_enter = cycle + 1;
-      ctrl.prbs_enable <= 1'b1;
-      tb_epoch++;
-      word_epoch_first[tb_epoch] = word_gid;
-      reply_epoch_first[tb_epoch] = reply_gid;
-      release_cycle[tb_epoch] = prbs_enter;
-      run_cycles(800);
-      prbs_exit = cycle + 1;
-      ctrl.prbs_enable <= 1'b0;
-      run_cycles(SKEW_MAX + 20);
-      check_prbs();
-
-      // Relock mid-stream, then traffic again
-      while (!asm_synced || (ratio_eff != 0 && !sb_phase_known)) @(posedge clk);
-      traffic(4000);
+      for (int i = 0; i < int'(episode_count); i++) prbs_episode(i);
       drain();
+      run_cycles(SKEW_MAX + 600);
+      check_prbs();
     end
 
     // Quiet link: counters and idle frames only
@@ -799,8 +992,11 @@ module tb_framer;
     if (ready_low.size() == 0) fail("o_word_ready never went low");
     if (ratio_eff != 0 && counters_sent < 5) fail("too few counter frames");
     if (idles_seen == 0) fail("no idle frames seen");
-    $display("words %0d replies %0d drops %0d counters %0d idles %0d slots %0d", words_sent,
-             replies_sent, drops, counters_sent, idles_seen, slots_seen);
+    if (do_prbs && quiet_slots < RESUME_SLOTS) fail("too few slots held for PRBS mode");
+    $display(
+        "words %0d replies %0d drops %0d counters %0d idles %0d slots %0d held %0d relocks %0d",
+        words_sent, replies_sent, drops, counters_sent, idles_seen, slots_seen, quiet_slots,
+        relocks_checked);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
     $finish;
