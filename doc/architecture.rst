@@ -1216,19 +1216,52 @@ alignment slot, starting with slot 0. Otherwise each active lane's frame is,
 in order of preference, a service frame when one is due (the oldest reply,
 else the next counter), the next link word, a reply, or an idle frame. The
 service count runs over the non-alignment frames, idle frames included,
-and a lowered ratio takes effect at once. In PRBS mode the scheduler keeps
-its slot count, scrambler and gearbox running but takes no word or reply and
-counts no service frame.
+and a lowered ratio takes effect at once. The scheduler takes its hold input
+once per slot, at the build, so a held slot is idle on every lane (or an
+alignment slot) and adds nothing to the service count.
 
 The scrambler (``sgr_framer_scrambler``) computes all 64 bits of a payload in
 one cycle. Both taps reach back at least 39 bits, so each bit is at most two
 levels of recurrence deep. The gearbox (``sgr_framer_gearbox``) keeps a
 72-bit buffer that shifts up one byte per cycle. Frame ``j`` of a period
 starts ``2 j`` bits into a byte and is inserted under the bits still waiting.
-The PRBS generator (``sgr_framer_prbs``) produces eight bits a cycle and is
-loaded with all ones one cycle after the mode is seen. The lane bytes are
-registered once more. The first bit of the first frame reaches bit 7 of
-``o_lane_data`` 8 cycles after the framer leaves reset.
+The lane bytes are registered once more. The first bit of the first frame
+reaches bit 7 of ``o_lane_data`` 8 cycles after the framer leaves reset.
+
+PRBS mode is switched per gearbox group. The framer registers CTRL bit 2 once
+(``prbs_request_r``) and keeps the link mode in ``mode_r``:
+
+=========== ====================================== ===========================
+Mode        Slots built                            Lanes send
+=========== ====================================== ===========================
+FRAMES      held while the request is seen         frames
+PRBS        held                                   PRBS
+RESUME      held, ``PRBS_RESUME_SLOTS`` (64) slots frames
+=========== ====================================== ===========================
+
+The mode changes only when a slot is built, and it enters or leaves PRBS only
+at the build of a group's first slot (sequencer position 26). The lane select
+``prbs_out_r`` follows the mode at the place step of that slot, so the lanes
+switch in the insert cycle of the group's first frame, when the gearbox buffer
+is empty, and no frame is cut. A CTRL write decoded in cycle ``d`` reaches
+``i_ctrl`` in ``d + 2`` and ``prbs_request_r`` in ``d + 3``. A slot built in
+``d + 3`` or later is held, and its first byte leaves 8 cycles after its
+build, which gives the ``d + 11`` of the specification. A group's first slot
+is built 8 cycles before its boundary, so entry and exit both happen at the
+first group boundary at or after ``d + 11`` of their write.
+
+We leave the slot count, the scrambler and the gearbox running through PRBS
+mode and stop only the service count. The frame grid and the alignment slots
+are therefore the same after PRBS mode as before, and a receiver that kept
+block lock needs no search. The scrambler meanwhile scrambles idle frames that
+are never sent, so its state differs from the last 58 payload bits on the
+line. The 64 held slots of RESUME cover that and the receiver's relock.
+Entering PRBS from RESUME is allowed, and the count starts again at the next
+exit.
+
+The PRBS generator (``sgr_framer_prbs``) produces eight bits a cycle. It
+waits at all ones while the lanes send frames and steps while they send PRBS,
+so every entry starts the sequence from its beginning.
 
 Latency budget
 --------------

@@ -955,7 +955,10 @@ them. The other logical frames are numbered from 1 after reset, and frames
 oldest waiting reply, or else the next counter in the rotation 0x10, 0x11, ...
 0x1C, which starts at 0x10 after reset and advances only when a counter is
 sent. Every other frame carries the next event word if one is waiting, then a
-reply if one is waiting, and otherwise is idle.
+reply if one is waiting, and otherwise is idle. The slots that PRBS mode
+holds (see PRBS) carry idle frames, or alignment frames in alignment slots,
+and their frames are not numbered, so the service count stops over them and
+goes on afterwards where it stopped.
 
 Register-read replies wait in an 8-entry FIFO. The reply to a read decoded
 in cycle ``d`` carries the value that the register or counter holds in cycle
@@ -1000,24 +1003,66 @@ PRBS
 In PRBS mode each lane sends the PRBS-31 sequence ``x^31 + x^28 + 1`` instead
 of frames, 8 bits a cycle with the first in bit 7. Each bit is the XOR of the
 bits 28 and 31 before it, and the 31 bits before the first one count as ones,
-so the sequence starts with 28 zeros. The generator restarts so when PRBS mode
-is entered, and every lane sends the same sequence.
+so the sequence starts with 28 zeros. Every lane, active or not, sends the
+same sequence, and it starts from its beginning each time the lanes switch to
+PRBS.
 
-Meanwhile the framer sends no event word and no reply, and the event builder
-takes no event from the queue. It stops within three cycles after the decode
-of the write that sets PRBS mode and starts again within three cycles after the
-decode of the write that clears it. Triggers go on under the rules of *Trigger
-control*, so queued events keep their entries and data events keep their
-slots. For example, when PRBS mode is turned on with no event queued or being
-built, exactly 64 events are queued and the 65th and later triggers are lost.
-If none of them is incomplete, exactly 32 hold slots, and each later trigger
-that would take a slot becomes a header-only event flagged dropped. An event that the
-builder took before PRBS mode came on goes on only as far as the framer's
-8-word input FIFO allows, so it can keep its slot until PRBS mode ends.
+The lanes switch only at a gearbox group boundary, so no frame is cut. A lane
+slot starts in the cycle in which the byte with its first bit appears on
+``o_lane_data``, and a group boundary is the cycle in which a slot ``n`` with
+``n mod 4 = 0`` starts. Boundaries are 33 cycles apart. Lane slots are counted
+on through PRBS mode, so every lane keeps its frame grid and its alignment
+slots.
 
-When PRBS mode ends the builder resumes with the oldest queued event, with
-nothing lost or reordered. The framed stream resumes and the receiver must
-find block lock again.
+When the write that sets CTRL bit 2 is decoded in cycle ``d``:
+
+* every lane slot that starts in cycle ``d + 10`` or earlier carries its
+  frames as usual;
+* the slots that start from cycle ``d + 11`` up to the first group boundary at
+  or after ``d + 11`` carry nothing;
+* the lanes send PRBS from that boundary on.
+
+When the write that clears bit 2 is decoded in cycle ``e``, the lanes send
+PRBS up to the first group boundary at or after ``e + 11`` and frames from
+there on. The first 64 lane slots from that boundary carry nothing on any
+lane, and event words, replies and counters go on from the 65th slot in their
+usual order. If both writes give the same boundary, the lanes send no PRBS and
+only the slots that start from ``d + 11`` to ``e + 10`` carry nothing. A write
+that sets bit 2 again within the 64 slots sends PRBS from its own boundary,
+and the 64 slots count again after the next clear. For example, if a group
+starts in cycle 1,020 and the write that sets bit 2 is decoded in cycle 1,000,
+the slot that starts in cycle 1,003 carries frames as usual, the slot that
+starts in cycle 1,011 is idle, and PRBS starts in cycle 1,020. The slots of a
+group start 0, 8, 16 and 24 cycles after its boundary.
+
+A slot that carries nothing holds an idle frame on every lane, or an
+alignment frame on every active lane where the slot count calls for one. The
+scrambler runs on through PRBS mode over frames that are not sent, so a
+descrambler reads the first 58 payload bits of the first frame after PRBS mode
+wrongly and every later bit correctly. The 64 slots are sized for a receiver
+that tests every bit position at once and gains block lock after 32
+consecutive valid sync headers at one position. Such a receiver that lost
+lock in PRBS mode locks on the first 32 frames after it, fills its
+descrambler from the 33rd and reads every frame that can carry data. A
+receiver that kept block lock keeps it, because the frame grid does not move.
+
+While bit 2 is set the event builder takes no event from the queue. It stops
+within three cycles after the decode of the write that sets PRBS mode and
+starts again within three cycles after the decode of the write that clears it.
+Triggers go on under the rules of *Trigger control*, so queued events keep
+their entries and data events keep their slots. For example, when PRBS mode is
+turned on with no event queued or being built, exactly 64 events are queued
+and the 65th and later triggers are lost. If none of them is incomplete,
+exactly 32 hold slots, and each later trigger that would take a slot becomes a
+header-only event flagged dropped. An event that the builder took before PRBS
+mode came on goes on only as far as the framer's 8-word input FIFO allows, so
+it can keep its slot until PRBS mode ends. Register reads are answered under
+the usual rules, so their replies wait in the reply FIFO and the ninth and
+later are dropped.
+
+When PRBS mode ends the builder resumes with the oldest queued event, and the
+event words and replies that waited in the framer leave first, with nothing
+lost or reordered.
 
 Observation points
 ------------------
@@ -1097,6 +1142,13 @@ Injection frame while an injection is pending            Second ignored
 Triggers in PRBS mode                                    Events wait in the queue with their slots, later
                                                          triggers lost or dropped (see PRBS)
 Clear in PRBS mode                                       Queued data events leave dropped after the mode ends
+Write setting PRBS mode and frames already filled        Slots starting up to ``d + 10`` sent whole, PRBS from
+                                                         the next group boundary (see PRBS)
+Write clearing PRBS mode and waiting words or replies    They leave from the 65th slot after PRBS mode, in
+                                                         order
+Writes setting and clearing PRBS mode with one boundary  No PRBS, slots from ``d + 11`` to ``e + 10`` idle
+PRBS mode set in the 64 slots after it                   PRBS from its boundary, the 64 slots count again
+                                                         after the next clear
 Readout of a record and the write of its ToT             Cannot meet: ToT is final 16 crossings after the hit,
                                                          and the latency is at least 32
 CTRL bit 6 write and the event builder taking an event   An event taken in cycle ``d + 1`` or earlier of a
