@@ -894,6 +894,7 @@ module tb_framer;
 
   task automatic check_prbs();
     int with_prbs = 0;
+    int reentries = 0;
     foreach (episodes[i]) begin
       longint expected = has_prbs(
           episodes[i]
@@ -914,6 +915,20 @@ module tb_framer;
                ));
       end
     end
+    foreach (episodes[i]) begin
+      if (i > 0 && has_prbs(
+              episodes[i]
+          ) && has_prbs(
+              episodes[i-1]
+          ) && prbs_start(
+              episodes[i]
+          ) < quiet_end(
+              episodes[i-1]
+          ))
+        reentries++;
+    end
+    $display("PRBS episodes %0d, %0d with PRBS, %0d entered in resume slots", episodes.size(),
+             with_prbs, reentries);
     if (with_prbs < 2) fail($sformatf("only %0d episodes reached PRBS mode", with_prbs));
     if (relocks_checked < lanes)
       fail($sformatf("only %0d relock searches checked", relocks_checked));
