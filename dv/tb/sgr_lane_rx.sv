@@ -30,6 +30,12 @@ module sgr_lane_rx
   localparam int unsigned MAX_RECORDS = 1024;
   localparam int unsigned PRBS_LOCK_BITS = 128;
   localparam int unsigned PRBS_MAX_ZERO_RUN = 62;
+  localparam int unsigned PRBS_HEAD_BITS = 128;
+  localparam int unsigned PRBS_HISTORY = 31;
+  localparam int unsigned SCRAMBLER_BITS = 58;
+  localparam int unsigned END_WINDOW_BITS = 64;
+  localparam int unsigned END_WINDOW_ERRORS = 8;
+  localparam longint unsigned NO_POSITION = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam bit [1:0] SYNC_DATA = 2'b01;
   localparam bit [1:0] SYNC_CTRL = 2'b10;
   localparam bit [1:0] TYPE_IDLE = 2'b00;
@@ -46,7 +52,18 @@ module sgr_lane_rx
     longint unsigned slot;
     bit slot_known;
     longint unsigned port_cycle;
+    longint unsigned start;
+    bit unreadable;
+    bit marker;
   } lane_frame_t;
+
+  // A control frame that could not be descrambled after PRBS mode
+  typedef struct {
+    int unsigned lane;
+    longint unsigned port_cycle;
+    bit [1:0] sync;
+    bit [63:0] payload;
+  } unreadable_frame_t;
 
   // Where an event word left: the port cycle of its frame's last byte and its lane
   typedef struct {
@@ -120,8 +137,26 @@ module sgr_lane_rx
   int unsigned drop_bits[N_LANES];
   int unsigned bad_headers[N_LANES];
   bit [57:0] descrambler[N_LANES];
-  bit warm_up[N_LANES];
   lane_frame_t lane_fifo[N_LANES][$];
+
+  // PRBS mode as the line shows it. The generator restarts at every entry,
+  // so the first PRBS_HEAD_BITS bits of the sequence mark where it starts.
+  // From there the lane searches for block lock again, and the end of the
+  // sequence is the first place where its recurrence fails densely.
+  bit [PRBS_HEAD_BITS-1:0] prbs_head;
+  bit [PRBS_HEAD_BITS-1:0] head_shift[N_LANES];
+  longint unsigned prbs_starts[N_LANES][$];
+  bit in_segment[N_LANES];
+  longint unsigned scan_ptr[N_LANES];
+  longint unsigned scan_failures[N_LANES][$];
+  longint unsigned segment_end[N_LANES];
+  bit after_segment[N_LANES];
+  longint unsigned readable_from[N_LANES];
+  bit prbs_announced[N_LANES];
+  int unsigned prbs_segments = 0;
+  int unsigned cut_frames = 0;
+  int unsigned unreadable_frames = 0;
+  unreadable_frame_t unreadable_log[$];
 
   // Lane frame slots. Every lane bit since reset has a port index, and a ring
   // index that differs from it by the skew and the bits dropped. Slot 0 starts
@@ -148,6 +183,12 @@ module sgr_lane_rx
   int unsigned rounds_since_align = 0;
   bit check_inactive = 1'b0;
 
+  // After PRBS mode the lanes line up again on their first frames, which
+  // must sit as far from their lanes' PRBS starts as each other. Until the
+  // next alignment round every slot is checked the same way.
+  bit step_check = 1'b0;
+  longint unsigned step_base[N_LANES];
+
   // Event under decode
   tb_event_t open_event;
   bit event_open = 1'b0;
@@ -169,8 +210,14 @@ module sgr_lane_rx
   localparam int NEIGHBOUR_DR[8] = '{1, -1, 0, 1, -1, -1, 0, 1};
 
   initial begin
+    bit [30:0] history = '1;
+    for (int i = PRBS_HEAD_BITS - 1; i >= 0; i--) begin
+      prbs_head[i] = history[30] ^ history[27];
+      history = {history[29:0], prbs_head[i]};
+    end
     for (int lane = 0; lane < N_LANES; lane++) begin
       skew_bits[lane] = 0;
+      prbs_announced[lane] = 1'b0;
     end
     restart_all();
   end
@@ -196,8 +243,17 @@ module sgr_lane_rx
     block_locked[lane] = 1'b0;
     bad_headers[lane] = 0;
     descrambler[lane] = '1;
-    warm_up[lane] = 1'b0;
     lane_fifo[lane].delete();
+    head_shift[lane] = '0;
+    prbs_starts[lane].delete();
+    in_segment[lane] = 1'b0;
+    after_segment[lane] = 1'b0;
+    scan_failures[lane].delete();
+    segment_end[lane] = NO_POSITION;
+    restart_prbs_check(lane);
+  endfunction
+
+  function automatic void restart_prbs_check(input int unsigned lane);
     prbs_history[lane] = '0;
     prbs_good_run[lane] = 0;
     prbs_zero_run[lane] = 0;
@@ -210,6 +266,7 @@ module sgr_lane_rx
     period_known = 1'b0;
     rounds_since_align = 0;
     check_inactive = 1'b0;
+    step_check = 1'b0;
     for (int lane = 0; lane < N_LANES; lane++) begin
       lane_fifo[lane].delete();
     end
@@ -253,9 +310,17 @@ module sgr_lane_rx
     restart_deskew();
   endtask
 
+  // PRBS mode only starts and stops the PRBS checker. Framing follows the
+  // line alone, so a PRBS sequence on the line that no test announced is an
+  // error once the lane locks after it.
   task automatic set_prbs(input bit on);
     prbs_mode = on;
-    restart_all();
+    if (on) begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        restart_prbs_check(lane);
+        prbs_announced[lane] = 1'b1;
+      end
+    end
   endtask
 
   task automatic wait_aligned();
@@ -351,6 +416,10 @@ module sgr_lane_rx
       end else begin
         ring[lane][ring_index(write_ptr[lane])] = data[i];
         write_ptr[lane]++;
+        head_shift[lane] = {head_shift[lane][PRBS_HEAD_BITS-2:0], data[i]};
+        if (head_shift[lane] == prbs_head) begin
+          prbs_starts[lane].push_back(write_ptr[lane] - PRBS_HEAD_BITS);
+        end
       end
     end
     if (write_ptr[lane] - read_ptr[lane] > longint'(RING_BITS)) begin
@@ -393,12 +462,141 @@ module sgr_lane_rx
     end
   endfunction
 
+  // Whether a bit follows the PRBS recurrence of the 31 bits before it
+  function automatic bit prbs_consistent(input int unsigned lane, input longint unsigned index);
+    return lane_bit(lane, index) == (lane_bit(lane, index - 31) ^ lane_bit(lane, index - 28));
+  endfunction
+
+  // A candidate frame made of PRBS bits alone is the tail of the sequence
+  function automatic bit prbs_frame(input int unsigned lane, input longint unsigned start);
+    for (int i = 0; i < FRAME_BITS; i++) begin
+      if (!prbs_consistent(lane, start + longint'(i))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The sequence ends at the first bit of the first window of END_WINDOW_BITS
+  // bits that breaks the recurrence END_WINDOW_ERRORS times. A bit error in
+  // the sequence breaks it three times and is passed over.
+  function automatic void scan_segment(input int unsigned lane);
+    while (segment_end[lane] == NO_POSITION && scan_ptr[lane] < write_ptr[lane]) begin
+      if (!prbs_consistent(lane, scan_ptr[lane])) begin
+        scan_failures[lane].push_back(scan_ptr[lane]);
+        while (scan_failures[lane][0] + END_WINDOW_BITS <= scan_ptr[lane]) void'(scan_failures[lane].pop_front());
+        if (scan_failures[lane].size() >= END_WINDOW_ERRORS) segment_end[lane] = scan_failures[lane][0];
+      end
+      scan_ptr[lane]++;
+    end
+  endfunction
+
+  // What is left of a frame that the PRBS sequence cut short. The sync bits
+  // and the type, when they made it, tell an idle or alignment frame from a
+  // lost word.
+  function automatic void cut_frame(input int unsigned lane, input longint unsigned stop);
+    longint unsigned start = read_ptr[lane];
+    bit [57:0] state = descrambler[lane];
+    bit [1:0] header = 2'b00;
+    bit [1:0] kind;
+    bit scrambled;
+    lane_frame_t frame;
+    cut_frames++;
+    if (stop >= start + 2) header = header_at(lane, start);
+    if (header == SYNC_DATA) begin
+      rx_error($sformatf("lane %0d data frame cut short by the PRBS sequence after %0d bits", lane, stop - start));
+    end else if (header == SYNC_CTRL && stop >= start + 4) begin
+      for (int i = 0; i < 2; i++) begin
+        scrambled = lane_bit(lane, start + 2 + longint'(i));
+        kind[1-i] = scrambled ^ state[38] ^ state[57];
+        state = {state[56:0], scrambled};
+      end
+      if (kind == TYPE_HEADER || kind == TYPE_SERVICE) begin
+        rx_error($sformatf("lane %0d %s frame cut short by the PRBS sequence after %0d bits", lane,
+                           (kind == TYPE_HEADER) ? "header" : "service", stop - start));
+      end
+    end
+    frame_slot(lane, frame);
+    frame.sync = header;
+    frame.payload = '0;
+    frame.cycle = i_cycle;
+    frame.late = 1'b1;
+    frame.start = start;
+    frame.unreadable = 1'b1;
+    frame.marker = 1'b0;
+    if (lane < active_lanes) lane_fifo[lane].push_back(frame);
+  endfunction
+
+  // The PRBS sequence starts at the oldest start found on the line. A frame
+  // that it cuts keeps its slot, and a marker in the lane's frames tells the
+  // deskew where the sequence began.
+  function automatic void enter_segment(input int unsigned lane);
+    longint unsigned start = prbs_starts[lane].pop_front();
+    lane_frame_t marker;
+    if (block_locked[lane] && start > read_ptr[lane]) cut_frame(lane, start);
+    if (!in_segment[lane]) begin
+      prbs_segments++;
+      marker.sync = 2'b00;
+      marker.payload = '0;
+      marker.cycle = i_cycle;
+      marker.late = 1'b1;
+      marker.lane = lane;
+      marker.slot = 0;
+      marker.slot_known = 1'b0;
+      marker.port_cycle = i_cycle;
+      marker.start = start;
+      marker.unreadable = 1'b0;
+      marker.marker = 1'b1;
+      if (lane < active_lanes) lane_fifo[lane].push_back(marker);
+    end
+    in_segment[lane] = 1'b1;
+    block_locked[lane] = 1'b0;
+    bad_headers[lane] = 0;
+    after_segment[lane] = 1'b0;
+    if (read_ptr[lane] < start) read_ptr[lane] = start;
+    scan_ptr[lane] = start + PRBS_HISTORY;
+    scan_failures[lane].delete();
+    segment_end[lane] = NO_POSITION;
+  endfunction
+
+  // The descrambler runs on the payload bits of the line, so at block lock
+  // it holds the last 58 bits before the frame. Only the first lock after
+  // reset, with the zeros of reset before it, starts from the all-ones state
+  // of the transmitter's scrambler. After PRBS mode the frames whose
+  // descrambler state may still hold PRBS bits are not trusted.
+  function automatic void lock_lane(input int unsigned lane, input longint unsigned cycle);
+    bit zeros_before = 1'b1;
+    block_locked[lane] = 1'b1;
+    lock_cycle[lane] = cycle;
+    bad_headers[lane] = 0;
+    for (int i = 1; i <= FRAME_BITS; i++) begin
+      if (read_ptr[lane] >= longint'(i) && lane_bit(lane, read_ptr[lane] - longint'(i))) zeros_before = 1'b0;
+    end
+    if (zeros_before && !slot_base_known[lane] && !in_segment[lane]) begin
+      descrambler[lane] = '1;
+      slot_base[lane] = 64'(longint'(read_ptr[lane]) - ring_offset[lane]);
+      slot_base_known[lane] = 1'b1;
+    end else begin
+      for (int i = 0; i < SCRAMBLER_BITS; i++) begin
+        descrambler[lane][i] = read_ptr[lane] > longint'(i) && lane_bit(lane, read_ptr[lane] - 1 - longint'(i));
+      end
+    end
+    if (in_segment[lane]) begin
+      in_segment[lane] = 1'b0;
+      if (!prbs_announced[lane]) begin
+        rx_error($sformatf("lane %0d sent the PRBS sequence with PRBS mode off", lane));
+      end
+      prbs_announced[lane] = 1'b0;
+      after_segment[lane] = 1'b1;
+      readable_from[lane] = ((segment_end[lane] == NO_POSITION) ? read_ptr[lane] : segment_end[lane]) +
+          SCRAMBLER_BITS;
+    end
+  endfunction
+
   // Block lock looks LOCK_BLOCKS headers ahead before it commits, so the
-  // first frame after reset is kept. When zeros came before that frame, as in
-  // reset, the descrambler starts from all ones like the transmitter's
-  // scrambler. Otherwise the transmitter state is unknown, so the first frame
-  // only fills the descrambler and is not decoded.
-  function automatic void extract_frames(input int unsigned lane, input longint unsigned cycle);
+  // first frame after a lock is kept. A locked lane takes a frame only once
+  // the bits that could start the PRBS sequence inside it have arrived, and
+  // dates it by the arrival of its last bit as if it had been taken then.
+  function automatic void extract_frames(input int unsigned lane, input longint unsigned cycle,
+                                         input bit flush = 1'b0);
     bit ok;
     bit [1:0] header;
     bit [63:0] payload;
@@ -407,8 +605,15 @@ module sgr_lane_rx
 
     forever begin
       if (!block_locked[lane]) begin
+        if (in_segment[lane]) begin
+          scan_segment(lane);
+        end
         if (write_ptr[lane] - read_ptr[lane] < longint'(FRAME_BITS * LOCK_BLOCKS)) begin
           return;
+        end
+        if (prbs_starts[lane].size() != 0 && prbs_starts[lane][0] <= read_ptr[lane]) begin
+          enter_segment(lane);
+          continue;
         end
         ok = 1'b1;
         /*verilator unroll_disable*/
@@ -418,28 +623,22 @@ module sgr_lane_rx
             break;
           end
         end
+        if (ok && in_segment[lane] && prbs_frame(lane, read_ptr[lane])) begin
+          ok = 1'b0;
+        end
         if (!ok) begin
           read_ptr[lane]++;
           continue;
         end
-        block_locked[lane] = 1'b1;
-        lock_cycle[lane] = cycle;
-        bad_headers[lane] = 0;
-        descrambler[lane] = '1;
-        warm_up[lane] = 1'b0;
-        for (int i = 1; i <= FRAME_BITS; i++) begin
-          if (read_ptr[lane] >= longint'(i) && lane_bit(lane, read_ptr[lane] - longint'(i))) begin
-            warm_up[lane] = 1'b1;
-          end
-        end
-        if (!warm_up[lane] && !slot_base_known[lane]) begin
-          slot_base[lane] = 64'(longint'(read_ptr[lane]) - ring_offset[lane]);
-          slot_base_known[lane] = 1'b1;
-        end
+        lock_lane(lane, cycle);
       end
 
-      if (write_ptr[lane] - read_ptr[lane] < FRAME_BITS_L) begin
+      if (write_ptr[lane] - read_ptr[lane] < longint'(flush ? FRAME_BITS : FRAME_BITS + PRBS_HEAD_BITS)) begin
         return;
+      end
+      if (prbs_starts[lane].size() != 0 && prbs_starts[lane][0] < read_ptr[lane] + FRAME_BITS_L) begin
+        enter_segment(lane);
+        continue;
       end
       header = header_at(lane, read_ptr[lane]);
       frame_slot(lane, frame);
@@ -449,16 +648,15 @@ module sgr_lane_rx
         payload[63-i] = scrambled ^ descrambler[lane][38] ^ descrambler[lane][57];
         descrambler[lane] = {descrambler[lane][56:0], scrambled};
       end
+      frame.start = read_ptr[lane];
       read_ptr[lane] += FRAME_BITS_L;
-      if (warm_up[lane]) begin
-        warm_up[lane] = 1'b0;
-        continue;
-      end
 
       frame.sync = header;
       frame.payload = payload;
-      frame.cycle = cycle;
-      frame.late = cycle == lock_cycle[lane] || skew_bits[lane] != 0;
+      frame.cycle = (frame.port_cycle > lock_cycle[lane]) ? frame.port_cycle : lock_cycle[lane];
+      frame.late = frame.cycle == lock_cycle[lane] || skew_bits[lane] != 0;
+      frame.unreadable = 1'b0;
+      frame.marker = 1'b0;
       if (!header_valid(header)) begin
         rx_error($sformatf("lane %0d invalid sync header %b", lane, header));
         bad_headers[lane]++;
@@ -474,7 +672,39 @@ module sgr_lane_rx
         continue;
       end
       bad_headers[lane] = 0;
+      if (after_segment[lane] && frame.start < readable_from[lane]) begin
+        trust_after_prbs(lane, frame);
+      end else begin
+        after_segment[lane] = 1'b0;
+      end
       lane_frame(lane, frame);
+    end
+  endfunction
+
+  // The first payload bits after PRBS mode are descrambled with PRBS bits
+  // in the state, which only a transmitter that scrambled those bits would
+  // match. Such a frame is taken when it reads as an idle or alignment
+  // frame. A data frame is a lost word. Any other control frame is kept
+  // out of the stream, and the event, reply or counter that it held is
+  // missed by the checks of the stream.
+  function automatic void trust_after_prbs(input int unsigned lane, inout lane_frame_t frame);
+    unreadable_frame_t entry;
+    if (frame.sync == SYNC_CTRL && (is_idle(frame) || is_align(frame)) && control_well_formed(frame)) begin
+      return;
+    end
+    frame.unreadable = 1'b1;
+    unreadable_frames++;
+    entry.lane = lane;
+    entry.port_cycle = frame.port_cycle;
+    entry.sync = frame.sync;
+    entry.payload = frame.payload;
+    unreadable_log.push_back(entry);
+    if (frame.sync == SYNC_DATA) begin
+      rx_error($sformatf("lane %0d data frame right after PRBS mode cannot be descrambled: %016h", lane,
+                         frame.payload));
+    end else if (verbose) begin
+      $display("lane_rx: cycle %0d: lane %0d control frame right after PRBS mode cannot be descrambled: %016h",
+               i_cycle, lane, frame.payload);
     end
   endfunction
 
@@ -516,11 +746,11 @@ module sgr_lane_rx
   endfunction
 
   function automatic void lane_frame(input int unsigned lane, input lane_frame_t frame);
-    if (frame.sync == SYNC_CTRL && !control_well_formed(frame)) begin
+    if (frame.sync == SYNC_CTRL && !frame.unreadable && !control_well_formed(frame)) begin
       rx_error($sformatf("lane %0d control frame with reserved bits set: %016h", lane, frame.payload));
     end
     if (lane >= active_lanes) begin
-      if (check_inactive && !is_idle(frame)) begin
+      if (check_inactive && !frame.unreadable && !is_idle(frame)) begin
         rx_error($sformatf("inactive lane %0d sent a frame other than idle: %b %016h", lane, frame.sync,
                            frame.payload));
       end
@@ -538,15 +768,35 @@ module sgr_lane_rx
 
     if (!aligned) begin
       if (active_lanes == 1) begin
+        while (lane_fifo[0].size() != 0 && lane_fifo[0][0].marker) void'(lane_fifo[0].pop_front());
         if (lane_fifo[0].size() == 0) begin
           return;
+        end
+        aligned = 1'b1;
+      end else if (step_check) begin
+        for (int lane = 0; lane < active_lanes; lane++) begin
+          if (lane_fifo[lane].size() == 0) begin
+            return;
+          end
+        end
+        if (!prbs_round()) begin
+          return;
+        end
+        for (int lane = 1; lane < active_lanes; lane++) begin
+          if (lane_fifo[lane][0].start - step_base[lane] != lane_fifo[0][0].start - step_base[0]) begin
+            rx_error($sformatf("lanes out of step after PRBS mode: lane %0d starts %0d bits after its PRBS start, lane 0 %0d bits",
+                               lane, lane_fifo[lane][0].start - step_base[lane], lane_fifo[0][0].start - step_base[0]));
+            step_check = 1'b0;
+            return;
+          end
         end
         aligned = 1'b1;
       end else begin
         all_ready = 1'b1;
         for (int lane = 0; lane < active_lanes; lane++) begin
-          while (lane_fifo[lane].size() != 0 && !is_align(lane_fifo[lane][0])) begin
-            if (!is_idle(lane_fifo[lane][0]) && header_valid(lane_fifo[lane][0].sync)) begin
+          while (lane_fifo[lane].size() != 0 && (!is_align(lane_fifo[lane][0]) || lane_fifo[lane][0].unreadable)) begin
+            if (!is_idle(lane_fifo[lane][0]) && header_valid(lane_fifo[lane][0].sync) &&
+                !lane_fifo[lane][0].unreadable && !lane_fifo[lane][0].marker) begin
               rx_error($sformatf("lane %0d frame lost before lane alignment: %b %016h", lane,
                                  lane_fifo[lane][0].sync, lane_fifo[lane][0].payload));
             end
@@ -572,14 +822,28 @@ module sgr_lane_rx
           return;
         end
       end
+      if (!prbs_round()) begin
+        return;
+      end
       align_count = 0;
       invalid_count = 0;
       for (int lane = 0; lane < active_lanes; lane++) begin
         round[lane] = lane_fifo[lane].pop_front();
-        if (is_align(round[lane])) begin
-          align_count++;
-        end else if (!header_valid(round[lane].sync)) begin
+        if (round[lane].unreadable || !header_valid(round[lane].sync)) begin
           invalid_count++;
+        end else if (is_align(round[lane])) begin
+          align_count++;
+        end
+      end
+      if (step_check) begin
+        for (int lane = 1; lane < active_lanes; lane++) begin
+          if (round[lane].start - step_base[lane] != round[0].start - step_base[0]) begin
+            rx_error($sformatf("lanes out of step after PRBS mode: lane %0d frame %0d bits after its PRBS start, lane 0 frame %0d bits after",
+                               lane, round[lane].start - step_base[lane], round[0].start - step_base[0]));
+            aligned = 1'b0;
+            step_check = 1'b0;
+            return;
+          end
         end
       end
 
@@ -590,6 +854,7 @@ module sgr_lane_rx
         period_known = 1'b1;
         rounds_since_align = 0;
         check_inactive = 1'b1;
+        step_check = 1'b0;
       end else if (align_count != 0) begin
         rx_error($sformatf("alignment frame on %0d of %0d lanes in one slot", align_count, active_lanes));
         restart_deskew();
@@ -606,14 +871,48 @@ module sgr_lane_rx
     end
   endfunction
 
+  // Lanes enter PRBS mode in one slot. When a lane's next entry is its PRBS
+  // marker, the other lanes' frames before their own markers are frames that
+  // this lane never sent. Once every lane is at its marker the lanes keep
+  // their places, and their frames after PRBS mode are checked against the
+  // PRBS starts until the next alignment round. Returns whether a round of
+  // frames is ready.
+  function automatic bit prbs_round();
+    int unsigned markers = 0;
+    for (int lane = 0; lane < active_lanes; lane++) begin
+      if (lane_fifo[lane][0].marker) markers++;
+    end
+    if (markers == 0) return 1'b1;
+    if (markers == active_lanes) begin
+      for (int lane = 0; lane < active_lanes; lane++) begin
+        step_base[lane] = lane_fifo[lane][0].start;
+        void'(lane_fifo[lane].pop_front());
+      end
+      aligned = 1'b0;
+      step_check = active_lanes > 1;
+      period_known = 1'b0;
+      rounds_since_align = 0;
+      return 1'b0;
+    end
+    for (int lane = 0; lane < active_lanes; lane++) begin
+      if (lane_fifo[lane][0].marker) continue;
+      if (!lane_fifo[lane][0].unreadable && header_valid(lane_fifo[lane][0].sync) && !is_idle(lane_fifo[lane][0])) begin
+        rx_error($sformatf("lane %0d frame in a slot that another lane spent in PRBS mode: %b %016h", lane,
+                           lane_fifo[lane][0].sync, lane_fifo[lane][0].payload));
+      end
+      void'(lane_fifo[lane].pop_front());
+    end
+    return 1'b0;
+  endfunction
+
   // Logical stream
   function automatic void logical_frame(input lane_frame_t frame);
     tb_service_t service;
     tb_idle_frame_t idle;
-    if (!is_align(frame)) begin
+    if (!is_align(frame) || frame.unreadable) begin
       logical_frames++;
     end
-    if (!header_valid(frame.sync)) begin
+    if (frame.unreadable || !header_valid(frame.sync)) begin
       return;
     end
     if (frame.sync == SYNC_DATA) begin
@@ -1101,6 +1400,11 @@ module sgr_lane_rx
   // Sampled at the rising edge: the lane bytes driven in the cycle that ends there
   always @(posedge i_clk) begin
     if (i_rst_n !== 1'b1) begin
+      // frames that arrived before the reset still count
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        if (block_locked[lane]) extract_frames(lane, i_cycle, 1'b1);
+      end
+      deskew();
       if (event_open) begin
         close_event();
       end
@@ -1116,20 +1420,13 @@ module sgr_lane_rx
       // The receiver's loops stay rolled, which keeps one copy of it in the build
       /*verilator unroll_disable*/
       for (int lane = 0; lane < N_LANES; lane++) begin
+        push_byte(lane, i_lane_data[8*lane+:8]);
         if (prbs_mode) begin
-          if (port_bits[lane] == 0) begin
-            port_cycle0[lane] = i_cycle;
-          end
-          port_bits[lane] += 8;
           check_prbs(lane, i_lane_data[8*lane+:8]);
-        end else begin
-          push_byte(lane, i_lane_data[8*lane+:8]);
-          extract_frames(lane, i_cycle);
         end
+        extract_frames(lane, i_cycle);
       end
-      if (!prbs_mode) begin
-        deskew();
-      end
+      deskew();
     end
   end
 

@@ -201,6 +201,7 @@ module tb_top
 `include "sgr_queue_tests.svh"
 `include "sgr_lane_tests.svh"
 `include "sgr_cluster_tests.svh"
+`include "sgr_prbs_tests.svh"
 
   // Watchdogs and progress
   longint unsigned progress_cycles = 0;
