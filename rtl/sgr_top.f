@@ -2,6 +2,7 @@ rtl/pkg/sgr_pkg.sv
 rtl/pkg/sgr_symbol_pkg.sv
 rtl/common/sgr_fifo.sv
 rtl/common/sgr_ram_1r1w.sv
+rtl/common/sgr_reset_pipe.sv
 rtl/common/sgr_reset_sync.sv
 rtl/common/sgr_sync.sv
 rtl/common/sgr_tmr_reg.sv

@@ -28,6 +28,10 @@ package sgr_pkg;
   localparam int unsigned MATCH_COUNT_DELAY = 20;
   localparam int unsigned PIXCFG_READ_PERIOD = 32;
 
+  // Reset distribution, in register stages after the synchronizer. The
+  // regions take the reset one stage behind the control bundle's launch.
+  localparam int unsigned RESET_DELAY = FANOUT_DELAY + 1;
+
   // Trigger path
   localparam int unsigned SLOTS = 32;
   localparam int unsigned SLOT_W = 5;
