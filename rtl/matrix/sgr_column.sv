@@ -2,9 +2,11 @@
 // and record chains, and the readout base at the bottom edge. The base
 // registers the control bundle, which climbs the column with a register every
 // CTRL_GROUP_ROWS regions, padded so that every region sees it exactly
-// FANOUT_DELAY cycles after the matrix input. Grants go up through one stage
-// per segment, and each segment picks its granted record and merges it into
-// the chain that brings records down to the base.
+// FANOUT_DELAY cycles after the matrix input. The reset climbs beside it, so
+// every flop of a control group, and of the segment stages at its foot, is
+// reset from a flop of that group at the same depth. Grants go up through one
+// stage per segment, and each segment picks its granted record and merges it
+// into the chain that brings records down to the base.
 module sgr_column
   import sgr_pkg::*;
 #(
@@ -70,8 +72,11 @@ module sgr_column
   endfunction
 
   matrix_ctrl_t base_ctrl;
+  logic base_rst_n;
   logic clear;
   matrix_ctrl_t group_ctrl[CTRL_GROUPS];
+  logic [CTRL_GROUPS-1:0] group_rst_n;
+  logic [SEGMENTS-1:0] segment_rst_n;
 
   logic [REGION_ROWS-1:0] region_req;
   logic [REGION_ROWS-1:0] region_grant;
@@ -105,17 +110,30 @@ module sgr_column
 
   assign clear = base_ctrl.clear;
 
-  // Control spine and group padding
+  // Control and reset spine, group padding
+  // Every control stage of a group is cleared by the group's own reset, not by
+  // the reset bit beside it, so that no control word that the periphery sent
+  // in the cycles before its reset reaches a region after the region's reset.
   for (genvar group = 0; group < CTRL_GROUPS; group++) begin : g_ctrl_group
     matrix_ctrl_t spine;
+    logic spine_rst_n;
 
     if (group == 0) begin : g_base
       assign spine = base_ctrl;
+      assign spine_rst_n = base_rst_n;
     end else begin : g_hop
       matrix_ctrl_t spine_r;
 
+      sgr_reset_pipe #(
+          .STAGES(1)
+      ) u_reset_hop (
+          .i_clk  (i_clk),
+          .i_rst_n(g_ctrl_group[group-1].spine_rst_n),
+          .o_rst_n(spine_rst_n)
+      );
+
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!group_rst_n[group]) begin
           spine_r <= '0;
         end else begin
           spine_r <= g_ctrl_group[group-1].spine;
@@ -125,15 +143,28 @@ module sgr_column
       assign spine = spine_r;
     end
 
+    sgr_reset_pipe #(
+        .STAGES(FANOUT_DELAY - 1 - group)
+    ) u_reset_pad (
+        .i_clk  (i_clk),
+        .i_rst_n(spine_rst_n),
+        .o_rst_n(group_rst_n[group])
+    );
+
     sgr_column_delay #(
         .WIDTH (CTRL_W),
         .STAGES(FANOUT_DELAY - 1 - group)
     ) u_pad (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(group_rst_n[group]),
         .i_data (spine),
         .o_data (group_ctrl[group])
     );
+  end
+
+  // Segment stages take the reset of the group at the segment's foot
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment_reset
+    assign segment_rst_n[segment] = group_rst_n[segment*SEGMENT_ROWS/CTRL_GROUP_ROWS];
   end
 
   // Regions
@@ -153,7 +184,7 @@ module sgr_column
         .FINE_W      (FINE_W)
     ) u_region (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (group_rst_n[row/CTRL_GROUP_ROWS]),
         .i_ctrl        (group_ctrl[row/CTRL_GROUP_ROWS]),
         .i_disc        (i_disc[row*REGION_PIXELS+:REGION_PIXELS]),
         .i_tdc_hit     (i_tdc_hit[row*REGION_PIXELS+:REGION_PIXELS]),
@@ -182,7 +213,7 @@ module sgr_column
     slot_t slot_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!segment_rst_n[segment]) begin
         grant_r <= 1'b0;
         row_r   <= '0;
         slot_r  <= '0;
@@ -206,7 +237,7 @@ module sgr_column
         .STAGES(2 * (SEGMENTS - 1 - segment))
     ) u_pad (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(segment_rst_n[segment]),
         .i_data ({up_grant[segment], up_row[segment], up_slot[segment]}),
         .o_data ({segment_grant[segment], segment_row[segment], segment_slot[segment]})
     );
@@ -256,12 +287,12 @@ module sgr_column
   // The region reads its entry in the cycle after the grant and drives the
   // record from its output register one cycle later, so the select waits here.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_valid_r <= '0;
-      fetch_row_r   <= '0;
-      fetch_slot_r  <= '0;
-    end else begin
-      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      if (!segment_rst_n[segment]) begin
+        fetch_valid_r[segment] <= 1'b0;
+        fetch_row_r[segment]   <= '0;
+        fetch_slot_r[segment]  <= '0;
+      end else begin
         fetch_valid_r[segment] <= segment_grant[segment] && !clear
             && (segment_row[segment] >= ROW_W'(segment * SEGMENT_ROWS))
             && (segment_row[segment] < ROW_W'((segment + 1) * SEGMENT_ROWS));
@@ -273,28 +304,28 @@ module sgr_column
 
   // Local record select, in step with the region record
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      select_valid_r <= '0;
-      select_row_r   <= '0;
-      select_slot_r  <= '0;
-    end else begin
-      select_valid_r <= fetch_valid_r & ~{SEGMENTS{clear}};
-      select_row_r   <= fetch_row_r;
-      select_slot_r  <= fetch_slot_r;
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      if (!segment_rst_n[segment]) begin
+        select_valid_r[segment] <= 1'b0;
+        select_row_r[segment]   <= '0;
+        select_slot_r[segment]  <= '0;
+      end else begin
+        select_valid_r[segment] <= fetch_valid_r[segment] && !clear;
+        select_row_r[segment]   <= fetch_row_r[segment];
+        select_slot_r[segment]  <= fetch_slot_r[segment];
+      end
     end
   end
 
   // Records down the column
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      down_valid_r <= '0;
-    end else begin
-      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
-        if (segment + 1 < SEGMENTS) begin
-          down_valid_r[segment] <= !clear && (select_valid_r[segment] || down_valid_r[segment+1]);
-        end else begin
-          down_valid_r[segment] <= !clear && select_valid_r[segment];
-        end
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      if (!segment_rst_n[segment]) begin
+        down_valid_r[segment] <= 1'b0;
+      end else if (segment + 1 < SEGMENTS) begin
+        down_valid_r[segment] <= !clear && (select_valid_r[segment] || down_valid_r[segment+1]);
+      end else begin
+        down_valid_r[segment] <= !clear && select_valid_r[segment];
       end
     end
   end
@@ -329,7 +360,7 @@ module sgr_column
       logic [REGION_ROWS-1:0] req_r;
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!segment_rst_n[segment]) begin
           req_r <= '0;
         end else begin
           req_r <= req_merged[segment];
@@ -353,6 +384,7 @@ module sgr_column
       .i_col_index   (i_col_index),
       .i_ctrl        (i_ctrl),
       .o_ctrl        (base_ctrl),
+      .o_rst_n       (base_rst_n),
       .i_requests    (req_down[0]),
       .o_grant       (up_grant[0]),
       .o_grant_row   (up_row[0]),
@@ -382,11 +414,16 @@ module sgr_column
 
   // Assertions
 `ifndef SYNTHESIS
+  // Every reset of the column has the same depth, so the checks take the
+  // lowest group's
+  logic check_rst_n;
   logic [REGION_ROWS-1:0] region_grant_r;
   logic [REGION_ROWS-1:0] region_fetch_r;
 
+  assign check_rst_n = group_rst_n[0];
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!check_rst_n) begin
       region_grant_r <= '0;
       region_fetch_r <= '0;
     end else begin
@@ -395,10 +432,15 @@ module sgr_column
     end
   end
 
+  a_reset_depth :
+  assert property (@(posedge i_clk) ##FANOUT_DELAY
+    (group_rst_n == '0 || group_rst_n == '1) && check_rst_n == $past(
+      i_rst_n, FANOUT_DELAY
+  ));
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (region_grant & ~region_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!check_rst_n) (region_grant & ~region_req) == '0);
   a_record_only_after_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!check_rst_n)
     (region_record_valid & ~region_fetch_r) == '0);
 
   for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_record_check
@@ -406,7 +448,7 @@ module sgr_column
     assign segment_grants = region_grant & segment_mask(segment);
 
     a_one_grant_per_segment :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!check_rst_n)
       (segment_grants & (segment_grants - 1'b1)) == '0);
 
     logic [REGION_ROWS-1:0] segment_valid;
@@ -414,15 +456,15 @@ module sgr_column
     assign segment_valid = region_record_valid & segment_mask(segment);
 
     a_one_record_in_segment :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!check_rst_n)
       (segment_valid & (segment_valid - 1'b1)) == '0);
     a_record_after_grant :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!check_rst_n)
       !select_valid_r[segment] || region_record_valid[ROW_INDEX_W'(select_row_r[segment])]);
 
     if (segment + 1 < SEGMENTS) begin : g_merge
       a_no_merge_collision :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!check_rst_n)
         !(select_valid_r[segment] && down_valid_r[segment+1]));
     end
   end

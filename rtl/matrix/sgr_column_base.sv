@@ -1,7 +1,8 @@
 // Readout base at the bottom edge of one region column, hardened on its own.
-// It registers the control bundle for the column, reads one slot at a time
-// once the slot's trigger has settled in every region, grants one region per
-// cycle against FIFO credits and keeps the records in the column FIFO. It also
+// It registers the control bundle and the reset for the column, reads one
+// slot at a time once the slot's trigger has settled in every region, grants
+// one region per cycle against FIFO credits and keeps the records in the
+// column FIFO. Its own flops take the reset from a pad in the base. It also
 // counts the match bits and overflow pulses, ORs the hit-OR lines and returns
 // the configuration chain. Every output leaves from a flop, and every input
 // reaches its first flop through a few gates, because the wires to the
@@ -20,6 +21,7 @@ module sgr_column_base
     input  logic         [        COL_W-1:0]                  i_col_index,
     input  matrix_ctrl_t                                      i_ctrl,
     output matrix_ctrl_t                                      o_ctrl,
+    output logic                                              o_rst_n,
     input  logic         [  REGION_ROWS-1:0]                  i_requests,
     output logic                                              o_grant,
     output logic         [        ROW_W-1:0]                  o_grant_row,
@@ -94,6 +96,9 @@ module sgr_column_base
     $error("sgr_column_base: %0d rows do not fit the count delays", REGION_ROWS);
   end
 
+  logic base_rst_n;
+  logic rst_n;
+
   matrix_ctrl_t base_ctrl_r;
   logic column_selected;
   logic clear;
@@ -157,11 +162,32 @@ module sgr_column_base
     return (ptr == STORE_PTR_W'(STORE_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // Reset stages
+  // The base stage starts the reset up the spine beside the control bundle,
+  // and the pad brings it to the base's own flops at the depth of the regions.
+  sgr_reset_pipe #(
+      .STAGES(1)
+  ) u_reset_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(base_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(FANOUT_DELAY - 1)
+  ) u_reset_pad (
+      .i_clk  (i_clk),
+      .i_rst_n(base_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  assign o_rst_n = base_rst_n;
+
   // Column base register
   assign column_selected = i_ctrl.cfg_all || (i_ctrl.cfg_col == i_col_index);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       base_ctrl_r <= '0;
     end else begin
       base_ctrl_r <= i_ctrl;
@@ -181,7 +207,7 @@ module sgr_column_base
       .STAGES(TRIGGER_SETTLE)
   ) u_trigger_settle (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_data (base_trigger),
       .o_data (trigger_settled)
   );
@@ -193,7 +219,7 @@ module sgr_column_base
   assign grant_enable = granting_r && (credit_r != '0) && !clear;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!rst_n || clear) begin
       read_ptr_r <= '0;
       matched_ptr_r <= '0;
       passed_ptr_r <= '0;
@@ -233,7 +259,7 @@ module sgr_column_base
   // Requests
   // This register is the bottom stage of the request chain down the column.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       requests_r <= '0;
     end else begin
       requests_r <= i_requests;
@@ -245,7 +271,7 @@ module sgr_column_base
       .GROUP_ROWS (ARBITER_GROUP_ROWS)
   ) u_arbiter (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_flush   (clear),
       .i_load    (gather),
       .i_requests(requests_r),
@@ -257,7 +283,7 @@ module sgr_column_base
 
   // Grant and read slot, first stage up the column
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       grant_r     <= 1'b0;
       grant_row_r <= '0;
       read_slot_r <= '0;
@@ -294,7 +320,7 @@ module sgr_column_base
   assign store_write = push && (!store_empty || (next_valid_r && !pop));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!rst_n || clear) begin
       head_valid_r   <= 1'b0;
       next_valid_r   <= 1'b0;
       store_wr_ptr_r <= '0;
@@ -368,7 +394,7 @@ module sgr_column_base
 
   // Match and overflow input registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       match_r <= '0;
       overflow_r <= '0;
     end else begin
@@ -385,7 +411,7 @@ module sgr_column_base
       .LATENCY     (MATCH_LATENCY - 1)
   ) u_match_tally (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_bits (match_r),
       .o_count(o_count)
   );
@@ -398,7 +424,7 @@ module sgr_column_base
       .LATENCY     (PULSE_LATENCY - 1)
   ) u_overflow_tally (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_bits (overflow_r),
       .o_count(o_overflows)
   );
@@ -412,7 +438,7 @@ module sgr_column_base
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       hitor_local_r <= '0;
     end else begin
       hitor_local_r <= hitor_local;
@@ -425,14 +451,14 @@ module sgr_column_base
         .STAGES(SEGMENTS - 1 - segment)
     ) u_align (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(rst_n),
         .i_data (hitor_local_r[segment]),
         .o_data (hitor_aligned[segment])
     );
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       hitor_chain_r <= '0;
     end else begin
       for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
@@ -450,14 +476,14 @@ module sgr_column_base
       .STAGES(PULSE_LATENCY - SEGMENTS - 1)
   ) u_hitor_pad (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_data (hitor_chain_r[0]),
       .o_data (o_hitor)
   );
 
   // Configuration chain return
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_return_chain_r <= '0;
       cfg_return_r <= 1'b0;
     end else begin
@@ -500,7 +526,7 @@ module sgr_column_base
       : 32'(store_sum));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!rst_n || clear) begin
       granted_rows_r <= '0;
       seen_ptr_r <= '0;
       enabled_r <= '0;
@@ -522,7 +548,7 @@ module sgr_column_base
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       trip_r <= '0;
     end else begin
       trip_r <= clear ? '0 : {trip_r[RECORD_TRIP-2:0], grant};
@@ -530,7 +556,7 @@ module sgr_column_base
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       hold_r <= 1'b0;
       moved_r <= 1'b0;
       moved_slot_r <= '0;
@@ -559,71 +585,71 @@ module sgr_column_base
 
 `ifndef FORMAL
   a_hold_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     o_valid && !i_ready |=> o_valid && $stable(
       {o_record, o_record_fine}
   ));
 `endif
 
   a_fifo_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop || fifo_count != '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !pop || fifo_count != '0);
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     !push || 32'(fifo_count) < COL_FIFO_DEPTH);
   a_fifo_fill_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (head_valid_r || !next_valid_r) && (next_valid_r || store_empty));
   a_store_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     32'(store_count_r) <= STORE_DEPTH && 32'(store_rd_ptr_r) < STORE_DEPTH
         && store_wr_ptr_r == store_end);
   a_credit_balance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     32'(credit_r) + 32'(inflight_r) + 32'(fifo_count) == COL_FIFO_DEPTH);
   a_grant_once_per_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !grant || !granted_rows_r[ROW_INDEX_W'(grant_row)]);
   a_grant_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !grant || 32'(grant_row) < REGION_ROWS);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !grant || 32'(grant_row) < REGION_ROWS);
   a_trigger_slot_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !base_trigger || base_ctrl_r.bcast.slot == seen_ptr_r[SLOT_W-1:0]);
   a_push_in_read_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     !push || SLOT_PTR_W'(i_record_slot - passed_ptr_r[SLOT_W-1:0])
         <= SLOT_PTR_W'(read_ptr_r - passed_ptr_r));
   // No record of the passed slot enters after one of the slot being read
   a_records_in_slot_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !(push && pushed_ahead_r && ahead_base_r == passed_ptr_r) || push_ahead);
   a_slot_finishes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !granting_r || 32'(enabled_r) <= REGION_ROWS);
   a_passed_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     SLOT_PTR_W'(passed_ptr_r - passed_last_r) <= 1);
   a_passed_behind_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     SLOT_PTR_W'(read_ptr_r - passed_ptr_r) <= 1);
   a_record_round_trip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) push == trip_r[RECORD_TRIP-1]);
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear) push == trip_r[RECORD_TRIP-1]);
   a_next_moves_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !moved_r || (o_valid && o_record.slot == moved_slot_r));
   a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+  assert property (@(posedge i_clk) disable iff (!rst_n || clear)
     !hold_r || (o_valid && o_record == hold_record_r && o_record_fine == hold_fine_r));
 
 `ifdef FORMAL
   c_grant :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant);
+  cover property (@(posedge i_clk) disable iff (!rst_n) grant);
   c_slot_done :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_done && granted_rows_r != '0);
+  cover property (@(posedge i_clk) disable iff (!rst_n) slot_done && granted_rows_r != '0);
   c_two_slots_in :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (!rst_n)
     push && !push_ahead && read_ptr_r != passed_ptr_r);
   c_grant_under_backpressure :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant && o_valid && !i_ready);
+  cover property (@(posedge i_clk) disable iff (!rst_n) grant && o_valid && !i_ready);
 `endif
 `endif
 

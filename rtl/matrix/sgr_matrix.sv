@@ -1,6 +1,8 @@
 // Region matrix of REGION_COLS columns. Every column registers the control
 // bundle at its own base, so the fan-out from the periphery is one register
-// stage. The per-column overflow counts are summed through a pipelined adder
+// stage. The reset arrives one stage into its distribution and takes the same
+// route, while a local pad brings it to the matrix's own flops at the same
+// depth. The per-column overflow counts are summed through a pipelined adder
 // tree and the hit-OR lines are ORed, giving one summary per crossing tagged
 // with the stamp of the crossing it describes.
 module sgr_matrix
@@ -43,6 +45,7 @@ module sgr_matrix
   // FINE_W 0 build stops on the columns' range check alone
   localparam int unsigned COLUMN_CODE_W = COLUMN_PIXELS * ((FINE_W > 0) ? FINE_W : 1);
 
+  logic rst_n;
   logic [REGION_COLS-1:0][COL_COUNT_W-1:0] column_overflows;
   logic [REGION_COLS-1:0][HITOR_LINES-1:0] column_hitor;
   logic [HITOR_LINES-1:0] hitor_any;
@@ -51,6 +54,15 @@ module sgr_matrix
   logic [EVENT_COUNT_W-1:0] overflow_sum;
   logic marker_aligned;
   stamp_t stamp_aligned;
+
+  // Reset of the matrix's own flops
+  sgr_reset_pipe #(
+      .STAGES(FANOUT_DELAY)
+  ) u_reset_pad (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
 
   // Columns
   for (genvar column = 0; column < REGION_COLS; column++) begin : g_column
@@ -90,7 +102,7 @@ module sgr_matrix
       .STAGES(MATCH_COUNT_DELAY)
   ) u_count_valid (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_data (i_ctrl.bcast.kind == BCAST_TRIGGER),
       .o_data (o_count_valid)
   );
@@ -104,7 +116,7 @@ module sgr_matrix
       .LATENCY         (SUM_LATENCY)
   ) u_overflow_sum (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (rst_n),
       .i_values(column_overflows),
       .o_sum   (overflow_sum)
   );
@@ -118,7 +130,7 @@ module sgr_matrix
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       hitor_r <= '0;
     end else begin
       hitor_r <= hitor_any;
@@ -130,7 +142,7 @@ module sgr_matrix
       .STAGES(SUM_LATENCY - 1)
   ) u_hitor_pad (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_data (hitor_r),
       .o_data (hitor_aligned)
   );
@@ -141,7 +153,7 @@ module sgr_matrix
       .STAGES(SUMMARY_DELAY)
   ) u_marker (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_data ({i_ctrl.bx_start, i_ctrl.stamp}),
       .o_data ({marker_aligned, stamp_aligned})
   );
@@ -160,10 +172,10 @@ module sgr_matrix
   // Assertions
 `ifndef SYNTHESIS
   a_count_after_trigger :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     i_ctrl.bcast.kind == BCAST_TRIGGER |-> ##MATCH_COUNT_DELAY o_count_valid);
   a_summary_after_marker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     i_ctrl.bx_start |-> ##SUMMARY_DELAY o_summary_valid);
 `endif
 
