@@ -1,8 +1,8 @@
 // Suttungr-ROC top level. The periphery decodes commands, runs the trigger
 // table and builds events, the matrix buffers and matches hits, the cluster
 // builder groups each event's touching records, and the framer sends events
-// over one to four lanes. Every unit runs on i_clk and shares the
-// synchronized reset.
+// over one to four lanes. Every unit runs on i_clk, and the synchronized
+// reset reaches each of them through its own pipe of RESET_DELAY stages.
 module sgr_top
   import sgr_pkg::*;
 #(
@@ -25,7 +25,20 @@ module sgr_top
     output logic [                                   N_LANES*8-1:0] o_lane_data
 );
 
-  logic rst_n;
+  // Matrix share of the reset depth, ahead of its own stages
+  localparam int unsigned MATRIX_RESET_STAGES = RESET_DELAY - FANOUT_DELAY;
+
+  logic sync_rst_n;
+  logic timing_rst_n;
+  logic decoder_rst_n;
+  logic ttc_rst_n;
+  logic inject_rst_n;
+  logic config_rst_n;
+  logic matrix_rst_n;
+  logic builder_rst_n;
+  logic cluster_rst_n;
+  logic encoder_rst_n;
+  logic framer_rst_n;
 
   timing_t timing;
   logic strobe_error;
@@ -116,17 +129,104 @@ module sgr_top
     $error("sgr_top: FINE_W %0d is outside 1 to %0d", FINE_W, FINE_W_MAX);
   end
 
-  // Reset
+  // Reset synchronizer
   sgr_reset_sync u_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(rst_n)
+      .o_rst_n(sync_rst_n)
+  );
+
+  // Reset distribution
+  // Each unit takes the reset from a pipe of its own, so that the last stage
+  // can sit next to the unit and the stages in between cross the periphery.
+  // Every path from the synchronizer to a flop has RESET_DELAY stages, so
+  // every flop of the block leaves reset in the same cycle.
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_timing_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(timing_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_decoder_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(decoder_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_ttc_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(ttc_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_inject_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(inject_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_config_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(config_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_builder_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(builder_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_cluster_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(cluster_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_encoder_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(encoder_rst_n)
+  );
+
+  sgr_reset_pipe #(
+      .STAGES(RESET_DELAY)
+  ) u_framer_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(framer_rst_n)
+  );
+
+  // The matrix takes its first stage here, beside the registers that launch
+  // the control bundle, and pads the rest itself up to every region.
+  sgr_reset_pipe #(
+      .STAGES(MATRIX_RESET_STAGES)
+  ) u_matrix_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(sync_rst_n),
+      .o_rst_n(matrix_rst_n)
   );
 
   // Crossing timing
   sgr_timing u_timing (
       .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
+      .i_rst_n       (timing_rst_n),
       .i_bx_strobe   (i_bx_strobe),
       .o_timing      (timing),
       .o_strobe_error(strobe_error)
@@ -135,7 +235,7 @@ module sgr_top
   // Command decoder
   sgr_cmd_decoder u_decoder (
       .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (decoder_rst_n),
       .i_cmd_data      (i_cmd_data),
       .i_cmd_valid     (i_cmd_valid),
       .i_timing        (timing),
@@ -154,7 +254,7 @@ module sgr_top
       .MAX_LATENCY(MAX_LATENCY)
   ) u_ttc (
       .i_clk               (i_clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (ttc_rst_n),
       .i_timing            (timing),
       .i_locked            (locked),
       .i_frame_valid       (frame_valid),
@@ -187,7 +287,7 @@ module sgr_top
   // Injection and self-trigger
   sgr_inject u_inject (
       .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (inject_rst_n),
       .i_timing        (timing),
       .i_frame_valid   (frame_valid),
       .i_frame         (frame),
@@ -210,7 +310,7 @@ module sgr_top
       .MAX_LATENCY(MAX_LATENCY)
   ) u_config (
       .i_clk               (i_clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (config_rst_n),
       .i_reg_cmd           (reg_cmd),
       .i_gpulse_valid      (gpulse_valid),
       .i_gpulse_targets    (gpulse_targets),
@@ -277,7 +377,7 @@ module sgr_top
       .FINE_W      (FINE_W)
   ) u_matrix (
       .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (matrix_rst_n),
       .i_ctrl          (matrix_ctrl),
       .i_disc          (i_disc),
       .i_tdc_hit       (i_tdc_hit),
@@ -303,7 +403,7 @@ module sgr_top
       .FINE_W     (FINE_W)
   ) u_builder (
       .i_clk               (i_clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (builder_rst_n),
       .i_clear             (clear),
       .i_hold              (ctrl.prbs_enable),
       .i_cluster_enable    (ctrl.cluster_enable),
@@ -335,7 +435,7 @@ module sgr_top
       .REGION_ROWS(REGION_ROWS)
   ) u_cluster (
       .i_clk               (i_clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (cluster_rst_n),
       .i_clear             (clear),
       .i_item_valid        (item_valid),
       .i_item              (item),
@@ -354,7 +454,7 @@ module sgr_top
       .FINE_W(FINE_W)
   ) u_encoder (
       .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
+      .i_rst_n      (encoder_rst_n),
       .i_item_valid (cluster_valid),
       .i_item       (cluster_item),
       .i_item_fine  (cluster_fine),
@@ -371,7 +471,7 @@ module sgr_top
       .N_LANES(N_LANES)
   ) u_framer (
       .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
+      .i_rst_n        (framer_rst_n),
       .i_word_valid   (word_valid),
       .i_word         (word),
       .o_word_ready   (word_ready),
@@ -386,10 +486,18 @@ module sgr_top
 
   // Assertions
 `ifndef SYNTHESIS
+  // Region reset, FANOUT_DELAY stages into the matrix
+  logic [FANOUT_DELAY-1:0] region_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    region_reset_r <= {region_reset_r[FANOUT_DELAY-2:0], matrix_rst_n};
+  end
+
   a_lanes_quiet_in_reset :
-  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> o_lane_data == '0);
+  assert property (@(posedge i_clk) !framer_rst_n |=> !framer_rst_n |-> o_lane_data == '0);
   a_no_inject_in_reset :
-  assert property (@(posedge i_clk) !rst_n |=> !rst_n |-> !(|o_inject));
+  assert property (@(posedge i_clk)
+    !region_reset_r[FANOUT_DELAY-1] |=> !region_reset_r[FANOUT_DELAY-1] |-> !(|o_inject));
 `endif
 
 endmodule
