@@ -11,9 +11,9 @@ set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay $boundary_delay -clock core_clk $data_inputs
 set_output_delay $boundary_delay -clock core_clk [all_outputs]
 
-# The reset net reaches every flop of a block and is buffered only in layout,
-# so it keeps an ideal driver here and its tree is timed by make pnr.
-set_driving_cell -lib_cell $driver_cell [delete_from_list $data_inputs [get_ports i_rst_n]]
+# The reset is a data input like any other. Each block's i_rst_n is driven by
+# a reset stage in its parent, and synthesis buffers the net behind it.
+set_driving_cell -lib_cell $driver_cell $data_inputs
 set_load $driver_load [all_outputs]
 
 set delay_file [open syn/port_delays r]
@@ -38,9 +38,3 @@ while {[gets $delay_file line] >= 0} {
   }
 }
 close $delay_file
-
-# The synchronized reset reaches every flop of the chip and gets its buffer
-# tree in layout, so the top-level run leaves its net to make pnr.
-if {$::env(SYN_TOP) eq "sgr_top"} {
-  set_false_path -through [get_pins u_reset_sync/o_rst_n]
-}

@@ -371,7 +371,7 @@ def write_report(results, over, assumed, out_root, complete, period, jobs, wall,
         "",
         "Depth counts the cells on the worst path, a kept child counting as one. Untimed "
         "counts endpoints without a constraint, which are constant bits (the column index "
-        "in each column record) and, at the top, the reset pins.",
+        "in each column record).",
         "",
         "| Block | Cells | Flops | Area | Worst slack (ps) | Depth | Worst path start "
         "| Worst path end | Untimed |",
