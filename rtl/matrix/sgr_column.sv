@@ -432,11 +432,6 @@ module sgr_column
     end
   end
 
-  a_reset_depth :
-  assert property (@(posedge i_clk) ##FANOUT_DELAY
-    (group_rst_n == '0 || group_rst_n == '1) && check_rst_n == $past(
-      i_rst_n, FANOUT_DELAY
-  ));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!check_rst_n) (region_grant & ~region_req) == '0);
   a_record_only_after_grant :
@@ -468,6 +463,14 @@ module sgr_column
         !(select_valid_r[segment] && down_valid_r[segment+1]));
     end
   end
+
+`ifndef FORMAL
+  a_reset_depth :
+  assert property (@(posedge i_clk) ##FANOUT_DELAY
+    (group_rst_n == '0 || group_rst_n == '1) && check_rst_n == $past(
+      i_rst_n, FANOUT_DELAY
+  ));
+`endif
 `endif
 
 endmodule
