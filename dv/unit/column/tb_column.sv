@@ -50,6 +50,9 @@ module tb_column;
 
   logic clk;
   logic rst_n;
+  // Reset of the matrix's flops, and of the periphery this testbench stands
+  // for, FANOUT_DELAY cycles behind the matrix input
+  bit unit_rst_n;
   matrix_ctrl_t ctrl;
   logic [PIXELS-1:0] disc;
   logic [PIXELS-1:0] tdc_hit;
@@ -195,7 +198,18 @@ module tb_column;
   // Checks at every clock edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    ctrl_history[cycle%HISTORY_DEPTH] = ctrl;
+    reset_history[cycle%HISTORY_DEPTH] = rst_n;
+    unit_rst_n = cycle >= FANOUT_DELAY && reset_history[(cycle-FANOUT_DELAY)%HISTORY_DEPTH];
+
+    // A reset clears every control stage, so the regions see no word sent
+    // before it
+    if (unit_rst_n) begin
+      ctrl_history[cycle%HISTORY_DEPTH] = ctrl;
+    end else begin
+      for (int unsigned i = 0; i < HISTORY_DEPTH; i++) begin
+        ctrl_history[i] = '0;
+      end
+    end
 
     if (clear_guard != 0) begin
       clear_guard--;
@@ -210,7 +224,7 @@ module tb_column;
                col_ready[0], col_record[0].slot, col_record[0].row, col_passed[0], count_valid);
     end
 
-    if (rst_n && checks_enabled) begin
+    if (unit_rst_n && checks_enabled) begin
       check_records();
       if (clear_guard == 0) begin
         check_passed();
@@ -224,6 +238,21 @@ module tb_column;
       if (stub_errors != 0) begin
         fail($sformatf("%0d region stub errors", stub_errors));
         stub_errors = 0;
+      end
+    end
+  end
+
+  // Reset depth of each column base and of the matrix's own flops
+  for (genvar column = 0; column < REGION_COLS; column++) begin : g_reset_check
+    always @(posedge clk) begin
+      if (cycle >= FANOUT_DELAY && u_dut.g_column[column].u_column.u_base.rst_n
+          !== reset_history[(cycle-FANOUT_DELAY)%HISTORY_DEPTH]) begin
+        fail($sformatf("column %0d: base reset not %0d cycles behind the matrix input", column,
+                       FANOUT_DELAY));
+      end
+      if (column == 0 && cycle >= FANOUT_DELAY
+          && u_dut.rst_n !== reset_history[(cycle-FANOUT_DELAY)%HISTORY_DEPTH]) begin
+        fail($sformatf("matrix reset not %0d cycles behind the matrix input", FANOUT_DELAY));
       end
     end
   end
@@ -565,24 +594,43 @@ module tb_column;
     pulses_enabled = 1'b1;
   endtask
 
-  task automatic do_reset(input int unsigned cycles);
-    @(posedge clk);
-    rst_n <= 1'b0;
-    ctrl <= '0;
-    col_ready <= '0;
-    @(posedge clk);
-    flush_readout();
-    count_q.delete();
-    summary_q.delete();
-    script_record.delete();
-    script_fine.delete();
-    script_pulse.delete();
-    for (int unsigned column = 0; column < n_cols; column++) begin
-      chain_model[column] = '0;
+  // Reset at the matrix input, low for the given cycles. The matrix's flops
+  // and the periphery take it FANOUT_DELAY cycles later, so traffic goes on
+  // until then if asked. The task returns at the edge before the first cycle
+  // in which the matrix runs again.
+  task automatic do_reset(input int unsigned cycles, input bit traffic);
+    for (int unsigned i = 0; i <= cycles + FANOUT_DELAY; i++) begin
+      @(posedge clk);
+      if (i == 0) begin
+        rst_n <= 1'b0;
+      end
+      if (i == cycles) begin
+        rst_n <= 1'b1;
+      end
+
+      // The model empties once the flops are in reset
+      if (i == FANOUT_DELAY + 1) begin
+        flush_readout();
+        count_q.delete();
+        summary_q.delete();
+        script_record.delete();
+        script_fine.delete();
+        script_pulse.delete();
+        for (int unsigned column = 0; column < n_cols; column++) begin
+          chain_model[column] = '0;
+        end
+        phase = PHASES - 1;
+      end
+
+      if (i < cycles + FANOUT_DELAY) begin
+        if (traffic && i < FANOUT_DELAY) begin
+          step(($urandom_range(999) < trigger_permille), 30, 1'b0, 1'b0);
+        end else begin
+          ctrl <= '0;
+          col_ready <= '0;
+        end
+      end
     end
-    phase = PHASES - 1;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
     last_shift_cycle = cycle + 1;
   endtask
 
@@ -692,6 +740,7 @@ module tb_column;
     col_ready = '0;
     for (int unsigned i = 0; i < HISTORY_DEPTH; i++) begin
       ctrl_history[i] = '0;
+      reset_history[i] = 1'b0;
     end
     ready_mode = READY_RANDOM;
     trigger_permille = 25;
@@ -699,7 +748,7 @@ module tb_column;
     hot_rows = '0;
 
     // Reset, and a trigger in the first cycle after it
-    do_reset(10);
+    do_reset(10, 1'b0);
     checks_enabled = 1'b1;
     step(1'b1, 30, 1'b0, 1'b0);
     run_traffic(cycles / 4);
@@ -728,10 +777,18 @@ module tb_column;
     // Reset in mid-traffic, and a trigger in the first cycle after it
     ready_mode = READY_STALLS;
     run_traffic(cycles / 8);
-    do_reset(12);
+    do_reset(12, 1'b1);
     step(1'b1, 30, 1'b0, 1'b0);
     ready_mode = READY_RANDOM;
-    run_traffic(cycles / 4);
+    run_traffic(cycles / 8);
+
+    // A one-cycle reset in mid-traffic, which must also clear the control
+    // words on their way to the regions
+    trigger_permille = 120;
+    do_reset(1, 1'b1);
+    step(1'b1, 30, 1'b0, 1'b0);
+    trigger_permille = 40;
+    run_traffic(cycles / 8);
 
     drain(20000);
     run_idle(40);
@@ -745,6 +802,14 @@ module tb_column;
     end
     $display("PASS");
     $finish;
+  end
+
+  // The design's assertions see random state until the first reset has
+  // passed the matrix's reset stages, so they are held off until then.
+  initial begin
+    $assertoff;
+    repeat (FANOUT_DELAY + 1) @(posedge clk);
+    $asserton;
   end
 
   // Watchdog

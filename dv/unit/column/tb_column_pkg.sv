@@ -8,8 +8,12 @@ package tb_column_pkg;
   // Cycle number of the current clock edge, written by the testbench
   longint unsigned cycle;
 
-  // Matrix control input of each cycle, indexed by cycle modulo the depth
+  // Matrix control input of each cycle, indexed by cycle modulo the depth,
+  // with every entry cleared while the matrix's flops are in reset
   matrix_ctrl_t ctrl_history[HISTORY_DEPTH];
+
+  // Matrix reset input of each cycle, indexed the same way
+  logic reset_history[HISTORY_DEPTH];
 
   // Cycles from a change of read slot or head to a settled o_req in the stub
   int unsigned req_delay = 2;

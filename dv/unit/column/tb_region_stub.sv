@@ -66,7 +66,16 @@ module sgr_region
   assign o_req = req_pipe[req_delay-1];
 
   always @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    // Reset depth
+    if (cycle >= FANOUT_DELAY && i_rst_n !== reset_history[(cycle - FANOUT_DELAY) % HISTORY_DEPTH]) begin
+      $error("stub col %0d row %0d: reset not %0d cycles behind the matrix input at cycle %0d",
+             column, row, FANOUT_DELAY, cycle);
+      stub_errors++;
+    end
+
+    // Before the first reset has passed the column's stages the port may
+    // read high, so the stub holds itself in reset until then
+    if (!i_rst_n || cycle < FANOUT_DELAY) begin
       matched_q.delete();
       req_pipe <= '0;
       read_valid <= 1'b0;
