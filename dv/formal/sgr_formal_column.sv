@@ -22,11 +22,16 @@ module sgr_formal_column
   localparam int unsigned CLEAR_MIN = 24;
 
   logic init_r = 1'b1;
+  logic column_rst_n;
   slot_t slot_r;
   logic [4:0] clear_cycles_r;
 
+  // The column's flops, and the periphery that drives i_ctrl, take the reset
+  // FANOUT_DELAY stages after i_rst_n. The harness follows the column's.
+  assign column_rst_n = u_column.group_rst_n[0];
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_ctrl.clear) begin
+    if (!column_rst_n || !i_ctrl.clear) begin
       clear_cycles_r <= '0;
     end else if (clear_cycles_r != 5'(CLEAR_MIN)) begin
       clear_cycles_r <= clear_cycles_r + 1'b1;
@@ -36,15 +41,19 @@ module sgr_formal_column
   // Trigger items carry consecutive slots, restarted by a clear
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
-    if (!i_rst_n || i_ctrl.clear) begin
+    if (!column_rst_n || i_ctrl.clear) begin
       slot_r <= '0;
     end else if (i_ctrl.bcast.kind == BCAST_TRIGGER) begin
       slot_r <= slot_r + 1'b1;
     end
   end
 
+  // The proof starts at the end of a long reset, with every reset stage low
   m_reset_first :
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+  assume property (@(posedge i_clk) !init_r || (!i_rst_n
+      && u_column.u_base.u_reset_stage.g_stages.stage_r == '0
+      && u_column.u_base.u_reset_pad.g_stages.stage_r == '0
+      && u_column.g_ctrl_group[0].u_reset_pad.g_stages.stage_r == '0));
   m_clear_length :
   assume property (@(posedge i_clk)
     i_ctrl.clear || clear_cycles_r == '0 || clear_cycles_r == 5'(CLEAR_MIN));
@@ -63,7 +72,7 @@ module sgr_formal_column
   logic [TRIGGER_SETTLE-1:0] settle_line;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || u_column.clear) begin
+    if (!column_rst_n || u_column.clear) begin
       since_clear_r <= '0;
     end else if (since_clear_r < 5'(TRIGGER_SETTLE)) begin
       since_clear_r <= since_clear_r + 1'b1;
@@ -81,26 +90,26 @@ module sgr_formal_column
   // Trigger items in the settling line are those seen since the clear, and a
   // clear long enough empties it
   a_settle_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.clear ? (clear_cycles_r < 5'(TRIGGER_SETTLE + 1) || settle_line == '0)
         : u_column.u_base.seen_ptr_r
         == u_column.u_base.matched_ptr_r + slot_ptr_t'($countones(settle_line)));
   a_settle_line_young :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.clear || 32'(since_clear_r) >= TRIGGER_SETTLE || (settle_line >> since_clear_r) == '0);
   a_slot_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.u_base.base_ctrl_r.clear || slot_r == u_column.u_base.seen_ptr_r[SLOT_W-1:0]
         + SLOT_W'(u_column.u_base.base_trigger));
 
   // The regions see the clear through the padding line, which holds it only
   // just after the column's own clear
   a_pad_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     32'(since_clear_r) > PAD_STAGES || u_column.clear
         || (pad_clear & ((PAD_STAGES'(1) << since_clear_r) - 1'b1)) == '0);
   a_pad_clear_old :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.clear || 32'(since_clear_r) <= PAD_STAGES || pad_clear == '0);
 
   // Arbiter state against the gathered requests and the grants of the slot
@@ -113,22 +122,22 @@ module sgr_formal_column
   assign granted_rows = u_column.u_base.granted_rows_r;
 
   a_arbiter_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.u_base.u_arbiter.busy_r[0] == (arbiter_requests != '0)
         && arbiter_requests[15:REGION_ROWS] == '0);
   a_arbiter_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.u_base.u_arbiter.busy_r[0] || (arbiter_requests[arbiter_candidate]
         && (arbiter_requests & ((16'd1 << arbiter_candidate) - 1'b1)) == '0));
   a_arbiter_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.u_base.granting_r || arbiter_requests == '0);
   a_granted_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n || u_column.clear)
     !u_column.u_base.granting_r || ((granted_rows & arbiter_requests[REGION_ROWS-1:0]) == '0
         && 32'(u_column.u_base.enabled_r) == 32'($countones(granted_rows))));
   a_granting_late :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.u_base.granting_r || 32'(since_clear_r) >= TRIGGER_SETTLE);
 
   // Records in flight carry a slot between the passed and the read slot
@@ -140,20 +149,20 @@ module sgr_formal_column
   endfunction
 
   a_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     32'(u_column.u_base.inflight_r) == 32'(u_column.u_base.grant_r) + 32'(u_column.fetch_valid_r[0])
         + 32'(u_column.select_valid_r[0]) + 32'(u_column.down_valid_r[0]));
   a_window_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.u_base.grant_r || in_window(u_column.u_base.read_slot_r));
   a_window_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.fetch_valid_r[0] || in_window(u_column.fetch_slot_r[0]));
   a_window_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.select_valid_r[0] || in_window(u_column.select_slot_r[0]));
   a_window_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !u_column.down_valid_r[0] || in_window(u_column.down_slot_r[0]));
 
   // Records in flight keep grant order, so no record of the passed slot
@@ -171,7 +180,7 @@ module sgr_formal_column
   assign down_distance = slot_ptr_t'(slot_t'(u_column.down_slot_r[0] - passed_slot));
 
   a_flight_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     (!(u_column.down_valid_r[0] && u_column.select_valid_r[0]) || down_distance <= select_distance)
         && (!(u_column.select_valid_r[0] && u_column.fetch_valid_r[0])
         || select_distance <= fetch_distance)
@@ -183,7 +192,7 @@ module sgr_formal_column
         && (!(u_column.down_valid_r[0] && u_column.u_base.grant_r)
         || down_distance <= up_distance));
   a_flight_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n || u_column.clear)
     !(u_column.u_base.pushed_ahead_r
         && u_column.u_base.ahead_base_r == u_column.u_base.passed_ptr_r)
         || (read_window == slot_ptr_t'(1) && (!u_column.down_valid_r[0] || down_distance != '0)
@@ -193,11 +202,11 @@ module sgr_formal_column
 
   // Between slots the last grants drain before the next slot is gathered
   a_window_drains :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     read_window == '0 || (read_window == slot_ptr_t'(1) && !u_column.u_base.granting_r
         && u_column.u_base.settle_r <= 3'd4));
   a_drain_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     u_column.u_base.granting_r || (!u_column.u_base.grant_r
         && (!u_column.fetch_valid_r[0] || u_column.u_base.settle_r == '0)
         && (!u_column.select_valid_r[0] || u_column.u_base.settle_r <= 3'd1)
@@ -213,16 +222,16 @@ module sgr_formal_column
   end
 
   a_read_slot_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n || u_column.clear)
     !(u_column.u_base.granting_r || u_column.u_base.settle_r >= 3'd3) || (region_slot_ok == '1
         && u_column.u_base.read_slot_r == u_column.u_base.read_ptr_r[SLOT_W-1:0]));
   a_chain_raised :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n || u_column.clear)
     !(!u_column.u_base.granting_r && u_column.u_base.settle_r >= 3'd4
         && 32'(since_clear_r) > PAD_STAGES + 1)
         || (u_column.u_base.requests_r & ~region_req) == '0);
   a_arbiter_raised :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || u_column.clear)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n || u_column.clear)
     !u_column.u_base.granting_r || ((arbiter_requests[REGION_ROWS-1:0] & ~region_req) == '0
         && (!u_column.u_base.grant_r || region_req[u_column.u_base.grant_row_r[1:0]])));
 
@@ -273,12 +282,12 @@ module sgr_formal_column
     };
 
     a_fetch_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!column_rst_n)
       !u_column.g_region[row].u_region.read_valid_r
           || (u_column.fetch_row_r[0] == ROW_W'(row)
           && u_column.g_region[row].u_region.record_slot_r == u_column.fetch_slot_r[0]));
     a_select_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!column_rst_n)
       !u_column.g_region[row].u_region.record_valid_r
           || (u_column.select_row_r[0] == ROW_W'(row)
           && u_column.g_region[row].u_region.record_slot_r == u_column.select_slot_r[0]));
@@ -297,7 +306,7 @@ module sgr_formal_column
 
   // Watched record, from its region through the down stage and the FIFO
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || u_column.clear) begin
+    if (!column_rst_n || u_column.clear) begin
       watch_state_r <= WATCH_NONE;
     end else begin
       case (watch_state_r)
@@ -349,29 +358,29 @@ module sgr_formal_column
   end
 
   a_watched_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     watch_state_r != WATCH_DOWN || (u_column.down_valid_r[0]
         && entry_t'(u_column.u_base.incoming) == watch_entry_r));
   a_watched_fifo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     watch_state_r != WATCH_FIFO || watch_ahead_r < u_column.u_base.fifo_count);
   a_watched_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     watch_state_r != WATCH_FIFO || watch_ahead_r != 5'd1
         || entry_t'(u_column.u_base.next_entry_r) == watch_entry_r);
   a_watched_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     watch_state_r != WATCH_FIFO || watch_ahead_r < 5'd2
         || entry_t'(u_column.u_base.store_r[watch_index]) == watch_entry_r);
   a_record_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !watch_head || (column_valid && column_record == expected_record));
   a_record_fine :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!column_rst_n)
     !watch_head || column_fine == expected_fine);
 
   c_watched_record :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (!column_rst_n)
     watch_head && u_column.u_base.pop && expected_record.data.hitmap != '0
         && expected_record.data.hitmap != '1 && expected_fine != '0);
 

@@ -307,10 +307,14 @@ except the decoder's cover task.
   phase of 0 to 8 (`m_phase_range`), as the front end gives it. Phases and
   fine codes are free otherwise, and a free input picks the one record whose
   entry the harness watches until it is freed.
-- Column: the stand-in region (`sgr_formal_region.sv`) keeps a request up until
+- Column: the proof starts at the end of a long reset, with every reset stage
+  of the column low, because those stages have no reset of their own. The
+  column's flops take `i_rst_n` eight stages later, and the harness counts
+  slots and clear cycles on the column's own reset, as the periphery would.
+  The stand-in region (`sgr_formal_region.sv`) keeps a request up until
   its grant, answers a grant with a record two cycles later and drops the request
   after a grant until the read slot moves. Trigger items take consecutive slots
-  from 0 after a clear. A clear lasts at least 24 cycles (the specification's
+  from 0 after a reset or a clear. A clear lasts at least 24 cycles (the specification's
   lasts 136 or more). The stand-in latches `i_read_slot` at its grant, and in
   the read cycle it loads its record register with a free phase code, ToT and
   fine code for every pixel. A free input picks one record as its region puts
