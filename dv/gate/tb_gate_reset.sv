@@ -9,7 +9,9 @@ module tb_gate_reset;
   localparam int FINE_W = 4;
   localparam int CROSSING_CYCLES = 9;
   localparam int CMD_PHASE = 4;
-  localparam int RESET_CYCLES = 12;
+  // Synchronizer and distribution stages between i_rst_n and every flop
+  localparam int RESET_LATENCY = 11;
+  localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 3000;
 
   // Sync frame 93 D4, one nibble per crossing
@@ -55,14 +57,18 @@ module tb_gate_reset;
     end
   end
 
-  // Outputs after reset, sampled before each rising edge
+  // Outputs from the first cycle that the reset has reached every flop,
+  // sampled before each rising edge. i_rst_n is low in cycle 0, so the flops
+  // are reset at the end of cycle RESET_LATENCY. With i_rst_n high from cycle
+  // RESET_CYCLES, the lanes stay all zeros up to RESET_CYCLES + RESET_LATENCY.
   int unknown_cycles = 0;
+  int lane_errors = 0;
   int checked = 0;
   int lane_changes = 0;
   logic [N_LANES*8-1:0] lane_last;
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (cycle > RESET_LATENCY) begin
       checked++;
       if ($isunknown(lane_data) || $isunknown(inject)) begin
         if (unknown_cycles < 5) begin
@@ -70,6 +76,12 @@ module tb_gate_reset;
                    $isunknown(inject));
         end
         unknown_cycles++;
+      end
+      if (cycle <= RESET_CYCLES + RESET_LATENCY && lane_data !== '0) begin
+        if (lane_errors < 5) begin
+          $display("tb_gate_reset: cycle %0d lane %b in reset", cycle, lane_data);
+        end
+        lane_errors++;
       end
       if (checked > 1 && lane_data !== lane_last) lane_changes++;
       lane_last = lane_data;
@@ -79,10 +91,10 @@ module tb_gate_reset;
   initial begin
     repeat (RESET_CYCLES) @(posedge clk);
     #0.3 rst_n = 1'b1;
-    repeat (CHECK_CYCLES) @(posedge clk);
-    $display("tb_gate_reset: %0d cycles checked, %0d with an unknown output, %0d lane changes",
-             checked, unknown_cycles, lane_changes);
-    if (checked == CHECK_CYCLES && unknown_cycles == 0 && lane_changes > 0) begin
+    wait (checked == CHECK_CYCLES);
+    $display("tb_gate_reset: %0d cycles checked, %0d with an unknown output, %0d with lanes not zero in reset, %0d lane changes",
+             checked, unknown_cycles, lane_errors, lane_changes);
+    if (unknown_cycles == 0 && lane_errors == 0 && lane_changes > 0) begin
       $display("PASS");
     end else begin
       $display("FAIL");
