@@ -112,15 +112,21 @@ a phase that is fixed while the link runs but arbitrary (0 to 8).
 Reset
 -----
 
-``i_rst_n`` resets the whole block. It passes through a two-stage reset
-synchronizer, so if cycle ``R`` is the first with ``i_rst_n`` high, the logic
-runs from cycle ``R + 2`` on, and an assertion of ``i_rst_n`` takes effect two
-cycles after it is sampled low.
+``i_rst_n`` resets the whole block. It passes a two-stage reset synchronizer
+and then nine register stages that carry it across the block, the same number
+on the way to every flip-flop. If cycle ``A`` is the first with ``i_rst_n``
+low and cycle ``R`` the first with it high again, the logic is *in reset* from
+cycle ``A + 11`` to cycle ``R + 10`` and runs from cycle ``R + 11`` on. An
+assertion of ``i_rst_n`` therefore takes effect 11 cycles after it is sampled
+low, and up to cycle ``A + 10`` the block runs on as before. A reset of one
+cycle is enough. For example, with ``i_rst_n`` low in cycle 100 only, the
+logic is in reset in cycle 111 and runs from cycle 112.
 
 ============== =============================================================================
 Port           In reset, and in the first cycle after it
 ============== =============================================================================
-i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 2`` starts crossing 0.
+i_bx_strobe    Ignored in reset. The first strobe at or after cycle ``R + 11`` starts
+               crossing 0.
 i_cmd_*        Ignored in reset and before crossing 0. The decoder starts unlocked.
 i_disc         Ignored in reset and up to the end of crossing 0, which is never recorded.
                It only sets the ToT of hits (see Hit timing).
@@ -128,15 +134,18 @@ i_tdc_*        Ignored in reset and up to the first cycle of crossing 1. A conve
                that cycle is a hit of crossing 0 and is never recorded. The first hit
                that can be recorded has its conversion in the second cycle of crossing 1
                and is dated to phase 0 of crossing 1.
-o_inject       Low in reset.
-o_lane_data    All zeros in reset and until the first frame, which starts within 16
-               cycles after cycle ``R + 2``.
+o_inject       Low from cycle ``A + 12`` until the first injection after reset.
+o_lane_data    All zeros from cycle ``A + 12`` until the first frame, which starts within
+               16 cycles after cycle ``R + 11``. Up to cycle ``A + 11`` the lanes carry
+               the running stream.
 ============== =============================================================================
 
 A reset returns every register to its reset value, every counter to zero,
-empties every buffer and queue, sets ``B`` to 0 and the event number to 0. No
-port accepts anything while the logic behind it is in reset. The block has one
-clock domain, so there is no partial reset.
+empties every buffer and queue, sets ``B`` to 0 and the event number to 0.
+Anything the block still holds at the end of cycle ``A + 11`` is lost. No port
+accepts anything while the logic behind it is in reset. The block has one
+clock domain and every flip-flop leaves reset in the same cycle, so there is
+no partial reset.
 
 Hit timing
 ----------
