@@ -73,8 +73,9 @@ with both high, and a raised valid holds its data until the transfer. Pulses
 are one cycle long. A cycle offset such as ``m + 1`` counts rising edges of
 ``i_clk``. *Port cycle* is a cycle as seen at the chip ports, and *the matrix
 input* is the ``i_ctrl`` port of ``sgr_matrix``, which the TTC, injection and
-configuration drive from registers. All units take the synchronized reset
-from ``sgr_reset_sync``.
+configuration drive from registers. Every flop takes the reset through
+``sgr_reset_sync`` and the same number of distribution stages, so every unit
+leaves reset in the same cycle (see Resets and errors).
 
 Control state is reset. Storage that is qualified by a valid bit (FIFO
 entries, region entries, encoder data stages) is not, and nothing relies on
@@ -297,7 +298,8 @@ with one register every 10 regions, and each group of 10 rows gets a delay
 line that pads it to the same total. Everything on the matrix control bundle
 reaches every region exactly ``FANOUT_DELAY`` (8) cycles after it enters
 ``sgr_matrix``. Eight groups of 10 rows fit, which is why 80 rows is the
-largest column.
+largest column. The reset climbs the same spine beside the bundle, and each
+group pads it for its own regions (see Resets and errors).
 
 The pixel ports are cut into slices in the order of the *Ports* section of
 the specification. Column ``x`` of the matrix gets the ``16 REGION_ROWS``
@@ -446,7 +448,8 @@ matrix fan-out and sums. ``sgr_column`` keeps the regions, the control spine
 with its group padding and the segment stages of the request, grant and
 record chains, and instantiates the base.
 
-The base holds the column base register, the read control with its settle
+The base holds the column base register, the column's reset stage with the
+pad that resets the base's own flops, the read control with its settle
 timing, the arbiter, the credits, the column FIFO, the two tallies, the
 hit-OR chain and the configuration return. Its wires to the segment stages
 and to the event builder are long, so every output of the base leaves from a
@@ -459,6 +462,8 @@ matrix fan-out ``i_ctrl``                             column base register, afte
                                                       column select and the
                                                       ``cfg_din`` multiplexer
 control spine  ``o_ctrl``                             column base register
+matrix fan-out ``i_rst_n``                            column reset stage
+reset spine    ``o_rst_n``                            column reset stage
 request chain  ``i_requests``                         request register, the bottom
                                                       stage of the chain
 grant chain    ``o_grant``, ``o_grant_row``,          first stage of the grant chain
@@ -1279,12 +1284,63 @@ the same run gave 29. The other rows of the table are the budget.
 Resets and errors
 -----------------
 
-``sgr_reset_sync`` holds two stages for the release. If cycle ``R`` is the
-first with ``i_rst_n`` high, the logic runs from cycle ``R + 2``. The
-assertion is not delayed, because the synchronized reset is the AND of the
-last stage and ``i_rst_n``, so the logic resets at the first edge at which
-``i_rst_n`` is low. All units reset synchronously on the same signal, and
-there is no partial reset.
+``sgr_reset_sync`` holds two stages, and ``RESET_DELAY`` (9) more register
+stages carry the synchronized reset to the flops. Every path has the same
+depth, so every flop leaves reset in the same cycle, and there is no partial
+reset. If cycle ``R`` is the first with ``i_rst_n`` high, the logic runs from
+cycle ``R + 11``. The assertion of reset is not immediate either. A low
+``i_rst_n`` passes both synchronizer stages and the nine distribution stages,
+so when cycle ``A`` is the first with ``i_rst_n`` low the flops are reset at
+the end of cycle ``A + 11``, and the block runs on as before until then.
+
+We distribute the reset through registers because at full size the regions
+cover about 7 by 6 mm, which one net from the synchronizer cannot cross in a
+cycle. Each stage drives the flops of one unit, one column base or one
+control group and sits next to them, so every reset net is timed in the
+layout run of its loads, or reaches a block port from a stage in the parent
+like any other data input. The stages have no reset of their own. They hold
+their power-up state until the first reset has passed them.
+
+=================== ========================================================== =====
+Flops               Stages after the synchronizer                              Depth
+=================== ========================================================== =====
+Periphery unit      a pipe of its own in ``sgr_top``                           9
+Matrix              the matrix input stage in ``sgr_top``, 8 in the matrix pad 9
+Column base         the matrix input stage, the base stage, 7 in the base pad  9
+Control group ``g`` the matrix input stage, the base stage, ``g`` spine hops,  9
+                    ``7 - g`` in the group pad
+=================== ========================================================== =====
+
+Every periphery unit (timing, command decoder, TTC, injection,
+configuration, event builder, cluster builder, hit encoder and framer) takes
+its reset from its own ``sgr_reset_pipe`` of nine stages, the five TTC units
+together through ``sgr_ttc``. The last stage can then sit next to the unit,
+and the earlier ones spread over the way from the synchronizer. The matrix takes the reset as it takes the control
+bundle. Its first stage sits in ``sgr_top`` beside the registers that launch
+the bundle, and drives the matrix pad and the reset stage of every column
+base, as each bit of the bundle drives every column base register. The base
+stage sits in the base macro next to the column base register and starts
+the reset up the spine, with one hop beside each control hop every 10 rows.
+Each control group pads its reset to the full depth inside the group, where
+the last stage drives the group's 10 regions, its spine hop and padding
+stages and, in the group at the foot of a segment, that segment's grant,
+fetch, select, down and request stages. The base pads its own reset inside
+the macro, and the matrix pad sits with the summary sums and delay lines.
+
+The control stages (the column base register, the spine hops and the group
+padding) are cleared by their group's reset at full depth, not by the reset
+bit that travels beside them. After a short reset the periphery runs on for
+eight cycles after the matrix input stage has seen it, and a control word
+sent in those cycles would otherwise reach a region after the region's own
+reset. The regions therefore see an idle bundle for their first
+``FANOUT_DELAY`` cycles after reset, which the column testbench checks with a
+one-cycle reset in mid-traffic.
+
+For example, with ``i_rst_n`` low in cycle 100 only, the synchronizer output
+is low in cycle 102, the matrix input stage in cycle 103, the column base
+stage in cycle 104 and the reset of every flop in cycle 111. The flops are
+reset at the end of cycle 111 and run from cycle 112, and the lane register
+of the framer shows the running stream in cycle 111 and zeros from cycle 112.
 
 After reset the TTC sends its first marker for crossing 1, ``V`` is crossing
 1, the decoder is unlocked, the framer sends zeros until its first alignment
