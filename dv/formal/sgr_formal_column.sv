@@ -48,12 +48,22 @@ module sgr_formal_column
     end
   end
 
-  // The proof starts at the end of a long reset, with every reset stage low
+  // The proof starts as a reset is released: the last stage of each reset pad
+  // is low and every stage before it high, so the column's flops are reset in
+  // the first cycle and run from the second. A reset sent in the first cycle
+  // would hold the column for nine of the cycles that the base case checks.
+  localparam logic [FANOUT_DELAY-2:0] RELEASE = {1'b0, {(FANOUT_DELAY - 2) {1'b1}}};
+
   m_reset_first :
-  assume property (@(posedge i_clk) !init_r || (!i_rst_n
-      && u_column.u_base.u_reset_stage.g_stages.stage_r == '0
-      && u_column.u_base.u_reset_pad.g_stages.stage_r == '0
-      && u_column.g_ctrl_group[0].u_reset_pad.g_stages.stage_r == '0));
+  assume property (@(posedge i_clk) !init_r || (u_column.u_base.u_reset_stage.g_stages.stage_r
+      && u_column.u_base.u_reset_pad.g_stages.stage_r == RELEASE
+      && u_column.g_ctrl_group[0].u_reset_pad.g_stages.stage_r == RELEASE));
+  // Induction helper. Both pads shift the base stage's output, so the base
+  // and the regions are reset in the same cycles.
+  a_reset_pads :
+  assert property (@(posedge i_clk) u_column.u_base.u_reset_pad.g_stages.stage_r
+      == u_column.g_ctrl_group[0].u_reset_pad.g_stages.stage_r);
+
   m_clear_length :
   assume property (@(posedge i_clk)
     i_ctrl.clear || clear_cycles_r == '0 || clear_cycles_r == 5'(CLEAR_MIN));

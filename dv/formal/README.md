@@ -255,8 +255,9 @@ the invariants we added for it, and each is itself proved.
   and 8 crossings, and the waiting group's age plus the current group's
   pending triggers at most 8), and that keeps a new group from arriving while
   both group registers are busy (`a_group_room`).
-- Column: the trigger items in the settling line are those seen since the
-  last clear and a clear empties it, the regions see a clear through the
+- Column: the reset pads of the base and of the regions hold the same bits
+  (`a_reset_pads`), the trigger items in the settling line are those seen
+  since the last clear and a clear empties it, the regions see a clear through the
   control padding only in the cycles just after the column's own clear, the
   arbiter holds requests that their regions still raise and none it has
   granted, records in flight keep grant order within the passed and read
@@ -307,10 +308,13 @@ except the decoder's cover task.
   phase of 0 to 8 (`m_phase_range`), as the front end gives it. Phases and
   fine codes are free otherwise, and a free input picks the one record whose
   entry the harness watches until it is freed.
-- Column: the proof starts at the end of a long reset, with every reset stage
-  of the column low, because those stages have no reset of their own. The
-  column's flops take `i_rst_n` eight stages later, and the harness counts
-  slots and clear cycles on the column's own reset, as the periphery would.
+- Column: the column's flops take `i_rst_n` eight stages later, and the
+  harness counts slots and clear cycles on the column's own reset, as the
+  periphery would. The reset stages have no reset of their own, so the proof
+  starts as a reset is released: the last stage of each reset pad is low and
+  every stage before it high, and the column runs from the second cycle.
+  A reset on `i_rst_n` in the first cycle would leave the column in reset
+  for the first nine cycles of the 16 that the base case checks.
   The stand-in region (`sgr_formal_region.sv`) keeps a request up until
   its grant, answers a grant with a record two cycles later and drops the request
   after a grant until the read slot moves. Trigger items take consecutive slots
