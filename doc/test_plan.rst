@@ -50,9 +50,25 @@ through the columns and evaluates every column twice more for each change of
 ``i_disc``. Each ``o_inject`` pulse must therefore return to zero before the
 next one, and the model stops the run if it does not.
 
-The design's assertions are held off for the first four cycles of the run.
-Until the first reset has passed the reset synchronizer the registers hold
-random values, which the assertions would otherwise check.
+The testbench follows the reset delay of the Reset section with one constant,
+``TB_RESET_DELAY`` (11 cycles) in ``sgr_tb_pkg``. The logic is in reset in
+cycle ``c`` when ``i_rst_n`` was low in cycle ``c - 11``, and every flop holds
+its reset value in the cycle after. The PLL model numbers crossings from the
+first strobe the logic can see, so the command and front-end BFMs start an
+epoch where the block does. The cover module, the cluster cover module and
+the lane receiver take the same delayed reset, because the lanes keep
+carrying the old stream until the reset reaches the logic. The tests start
+an epoch's bookkeeping only then, so that nothing the block still sends or
+decodes after ``i_rst_n`` falls is counted in the new epoch.
+
+``tb_top`` checks two outputs at every reset. In each cycle after a cycle in
+which the logic was in reset, ``o_inject`` must be low and every lane byte
+zero, and a lane must leave zero within 16 cycles after the logic leaves
+reset, when the first frame starts.
+
+The design's assertions are held off for the first 13 cycles of the run,
+until two cycles after the first reset has reached every flop. Until then
+the registers hold random values, which the assertions would otherwise check.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -370,10 +386,22 @@ clear_ahead        Fifty-eight one-hit events move every slot pointer into its s
                    so it finds the last column ahead of the builder and across the wrap. The
                    events around the clear follow the Clear bounds, and traffic after it must
                    be exact.
-reset              Chip reset in the middle of traffic. Events received before it must be a
-                   prefix of the expected stream. A command nibble is placed on the link in the
-                   first cycle after reset, and a pixel rises then and stays high into crossing 1,
-                   which must give no hit. After relock the traffic is checked in full.
+reset              Chip reset in the middle of traffic, with ``i_rst_n`` low for 6 cycles, or
+                   for one with ``+reset_cycles=1``. The reset comes after an injection frame
+                   whose injection is due 60 crossings later and a read decoded at most 8
+                   cycles before, and the test fails unless both are still pending and events
+                   are still to come when the reset reaches the logic. Events received until
+                   then must be a prefix of the expected stream. The strobe falls in the first
+                   cycle the logic runs (cycle ``R + 11``), with an extra strobe and a command
+                   nibble in cycle ``R + 10``, which must be ignored. The link runs at nibble
+                   phase 0, so the first sync frame starts in the first cycle of crossing 0,
+                   and a read is sent as the frame after the 32nd sync frame, the first one
+                   acted on. A pixel rises in cycle ``R + 11`` and stays high into crossing
+                   1, one converts in the first cycle of crossing 1 and one in its second.
+                   Triggers at the reset latency select crossings 0 and 1, so only the last
+                   pixel may be read out. No injection may fire in the new epoch. Then
+                   traffic at the reset latency, every counter, event and reply checked in
+                   full. The runs are at 4 x 4 and 8 x 4 regions with both lengths.
 link_errors        Single and double bit errors in trigger, read, write, continuation, clear,
                    BCR, ECR and sync frames, between good triggers on hits. Every corrupted frame
                    is checked to be bad in the testbench, and CNT_CMD_ERRORS is read after each
@@ -606,7 +634,8 @@ fine_timing        Directed hit timing with the mode on, four rounds of 34 cases
                    crossings after the triggers of the one before, so that no buffer holds the
                    records of two rounds, and an event of a triggered crossing with any flag
                    set fails. Before the rounds, one pixel converts in every cycle from before
-                   the end of reset to four cycles after it, and three pixels convert around
+                   the release of ``i_rst_n`` to four cycles after the logic leaves reset, and
+                   three pixels convert around
                    the start of crossing 1 (in its first cycle, which dates the hit to
                    crossing 0, and in its second and sixth). Where the link locks before the
                    reset latency has passed, a trigger of crossing 1 must read exactly the two
@@ -1001,8 +1030,8 @@ a programmed length, so an injected pixel makes an ordinary hit with the
 crossing and phase of the pulse. The model predicts the injections and the
 self-triggers from the frames and hits, so a test never tells it which
 internal triggers to expect. The testbench also logs every cycle in which
-``o_inject`` is high, and fails if it is high from the fourth cycle of a reset
-on.
+``o_inject`` is high, and fails if it is high in a cycle after one in which
+the logic was in reset.
 
 A chain access keeps STATUS bit 3 set for up to 512 cycles, so the tests wait
 560 cycles after every PIXCFG_DATA access, load and capture. The pixcfg,
@@ -1140,7 +1169,7 @@ Verilator, so the crosses are covergroup bins instead.
    * - Triggers in PRBS mode, PRBS mode ending
      - ``c_prbs_trigger``, ``c_prbs_exit``
      - queue_full
-   * - Reset in mid-traffic, command nibble and pixel edge in the first cycle after reset
+   * - Reset in mid-traffic, command nibble and pixel edge in the first cycle the logic runs after reset
      - ``c_reset_mid_traffic``, ``c_command_first_cycle_after_reset``, ``c_disc_first_cycle_after_reset``
      - reset
    * - Header with the fine flag set, and clear after it had been set
@@ -1158,7 +1187,7 @@ Verilator, so the crosses are covergroup bins instead.
    * - Hit whose pixel is low in the hit's cycle and whose pulse starts in the next
      - ``c_fine_hit_late_pulse``
      - fine_timing, exact_early_fine_4x4, exact_early_fine_8x4_2lanes
-   * - Conversion in the first cycle after reset
+   * - Conversion in the first cycle the logic runs after reset
      - ``c_fine_conversion_first_cycle_after_reset``
      - fine_timing
    * - Fine-flagged event with records at ``FINE_W`` 1, 4 and 6 (3 bins)

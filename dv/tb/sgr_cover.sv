@@ -78,31 +78,35 @@ module sgr_cover
     return kind_e'(KIND_SYNC + value - V_SYNC);
   endfunction
 
-  // Reset release, crossing and phase
-  int unsigned release_age_r;
+  // Reset as the logic sees it, crossing and phase. Bit k of the history
+  // holds i_rst_n of k + 1 cycles ago.
+  logic [TB_RESET_DELAY:0] rst_n_history_r;
+  logic logic_rst_n;
+  logic logic_rst_n_before;
   logic running_r;
   longint crossing_r;
   int unsigned phase_r;
-  logic rst_n_r;
   logic running;
   longint crossing;
   int unsigned phase;
   logic first_cycle_after_reset;
 
-  assign running = running_r || (i_rst_n && i_bx_strobe && release_age_r >= 2);
+  assign logic_rst_n = rst_n_history_r[TB_RESET_DELAY-1];
+  assign logic_rst_n_before = rst_n_history_r[TB_RESET_DELAY];
+  assign running = running_r || (logic_rst_n && i_bx_strobe);
   assign crossing = (i_bx_strobe && running) ? crossing_r + 1 : crossing_r;
   assign phase = i_bx_strobe ? 0 : phase_r + 1;
-  assign first_cycle_after_reset = i_rst_n && !rst_n_r;
+  assign first_cycle_after_reset = logic_rst_n && !logic_rst_n_before;
+
+  initial rst_n_history_r = '0;
 
   always_ff @(posedge i_clk) begin
-    rst_n_r <= i_rst_n;
-    if (!i_rst_n) begin
-      release_age_r <= 0;
+    rst_n_history_r <= {rst_n_history_r[TB_RESET_DELAY-1:0], i_rst_n};
+    if (!logic_rst_n) begin
       running_r <= 1'b0;
       crossing_r <= -1;
       phase_r <= 0;
     end else begin
-      if (release_age_r < 2) release_age_r <= release_age_r + 1;
       running_r <= running;
       crossing_r <= crossing;
       phase_r <= phase;
@@ -144,7 +148,7 @@ module sgr_cover
                      || (frame_decoded && frame_bad && bad_run_r + 1 >= BAD_FRAMES_TO_UNLOCK);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !running) begin
+    if (!logic_rst_n || !running) begin
       window_r <= '0;
       nibble_count_r <= 0;
       sync_count_r <= '{default: 0};
@@ -152,7 +156,7 @@ module sgr_cover
       lock_alignment_r <= 0;
       bad_run_r <= 0;
       misaligned_run_r <= 0;
-      if (!i_rst_n) lock_losses_r <= 0;
+      if (!logic_rst_n) lock_losses_r <= 0;
     end else if (i_cmd_valid) begin
       window_r <= window;
       nibble_count_r <= nibble_count_r + 1;
@@ -198,7 +202,7 @@ module sgr_cover
   assign pattern = (good_frame && kind == KIND_TRIGGER) ? 4'(first_value) : 4'b0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!logic_rst_n) begin
       last_kind_r <= KIND_NOOP;
       clear_start_r <= -100;
       ecr_start_r <= -100;
@@ -229,7 +233,7 @@ module sgr_cover
   assign latency_write_data = {write_data_r[11:0], 4'(second_value)};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || lock_loss) begin
+    if (!logic_rst_n || lock_loss) begin
       write_open_r <= 1'b0;
       write_addr_r <= '0;
       write_next_r <= 0;
@@ -285,7 +289,7 @@ module sgr_cover
   int unsigned since_header_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!logic_rst_n) begin
       in_flight_r <= 0;
       since_header_r <= RECENT_CYCLES;
     end else begin
@@ -305,7 +309,7 @@ module sgr_cover
   assign write_settled = write_pending_r && write_age_r == WRITE_SETTLE_CYCLES;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!logic_rst_n) begin
       write_pending_r <= 1'b0;
       write_age_r <= 0;
       write_in_flight_r <= 1'b0;
@@ -429,7 +433,7 @@ module sgr_cover
   c_service_ratio_other: cover property (@(posedge i_clk)
     header && i_service_ratio > 4 && i_service_ratio != 64);
   c_prbs_trigger: cover property (@(posedge i_clk) i_ctrl[2] && pattern != 0);
-  c_prbs_exit: cover property (@(posedge i_clk) i_rst_n && i_ctrl[2] ##1 i_rst_n && !i_ctrl[2]);
+  c_prbs_exit: cover property (@(posedge i_clk) logic_rst_n && i_ctrl[2] ##1 logic_rst_n && !i_ctrl[2]);
 
   // Fine time. A conversion dates its hit to the cycle before, whose
   // crossing and phase are in crossing_r and phase_r.
@@ -445,7 +449,7 @@ module sgr_cover
   assign hit_recorded = running && crossing_r >= 1;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!logic_rst_n) begin
       header_seen_r <= 1'b0;
       last_fine_r <= 1'b0;
       fine_seen_r <= 1'b0;
@@ -480,7 +484,7 @@ module sgr_cover
 
   // Chip reset
   c_reset_mid_traffic: cover property (@(posedge i_clk)
-    rst_n_r && !i_rst_n && (in_flight_r != 0 || since_header_r < RECENT_CYCLES));
+    logic_rst_n_before && !logic_rst_n && (in_flight_r != 0 || since_header_r < RECENT_CYCLES));
   c_command_first_cycle_after_reset: cover property (@(posedge i_clk) first_cycle_after_reset && i_cmd_valid);
   c_disc_first_cycle_after_reset: cover property (@(posedge i_clk) first_cycle_after_reset && i_disc_any);
 

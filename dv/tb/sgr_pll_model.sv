@@ -1,5 +1,7 @@
 // Core clock and bunch-crossing strobe, with crossing numbering as the chip sees it
-module sgr_pll_model #(
+module sgr_pll_model
+  import sgr_tb_pkg::*;
+#(
   parameter int unsigned HALF_PERIOD_PS = 1389,
   parameter int unsigned STROBE_OFFSET  = 0
 ) (
@@ -27,7 +29,7 @@ module sgr_pll_model #(
   longint          crossing = -1;
   int unsigned     phase = (PHASES - STROBE_OFFSET % PHASES) % PHASES;
   bit              started = 1'b0;
-  bit              reset_stage = 1'b0;
+  bit [TB_RESET_DELAY-1:0] reset_stages = '0;
 
   initial begin
     o_clk = 1'b0;
@@ -64,10 +66,10 @@ module sgr_pll_model #(
     return to_next_strobe + 1;
   endfunction
 
-  // The chip's two-stage reset synchronizer runs the logic in cycle c when
-  // i_rst_n was high in cycle c - 2. The phase counter restarts at every
-  // strobe and wraps by itself after phase 8, and each phase 0 after crossing
-  // 0 starts the next crossing.
+  // The logic runs in cycle c when i_rst_n was high in cycle
+  // c - TB_RESET_DELAY. The phase counter restarts at every strobe and wraps
+  // by itself after phase 8, and each phase 0 after crossing 0 starts the
+  // next crossing.
   initial begin
     forever begin
       @(posedge o_clk);
@@ -106,8 +108,8 @@ module sgr_pll_model #(
       strobes_sent++;
     end
 
-    running = reset_stage;
-    reset_stage = (i_rst_n === 1'b1);
+    reset_stages = {reset_stages[TB_RESET_DELAY-2:0], i_rst_n === 1'b1};
+    running = reset_stages[TB_RESET_DELAY-1];
 
     if (strobe) begin
       phase = 0;

@@ -18,6 +18,11 @@ package sgr_tb_pkg;
     bit late_pulse;
   } tb_hit_t;
 
+  // Reset delay. The logic is in reset in cycle c exactly when i_rst_n was
+  // low in cycle c - TB_RESET_DELAY, so it runs from cycle R + TB_RESET_DELAY
+  // after a release in cycle R, and an assertion reaches it as late.
+  localparam int unsigned TB_RESET_DELAY = 11;
+
   // Widest fine-time code of the parameter range
   localparam int unsigned TB_FINE_W_MAX = 6;
 

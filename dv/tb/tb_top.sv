@@ -17,6 +17,7 @@ module tb_top
   localparam int unsigned PIXELS = REGION_COLS * REGION_ROWS * 16;
 
   logic rst_n;
+  logic logic_rst_n;
   logic clk;
   logic bx_strobe;
   longint unsigned cycle;
@@ -98,13 +99,25 @@ module tb_top
     .o_lane_data(lane_data)
   );
 
-  // Lane receiver
+  // i_rst_n as the logic sees it: bit k holds i_rst_n of k + 1 cycles ago.
+  // It starts high, because the logic's state is unknown until the first
+  // reset has reached it.
+  bit [TB_RESET_DELAY:0] rst_n_history = '1;
+  logic logic_rst_n_before;
+
+  always @(posedge clk) rst_n_history <= {rst_n_history[TB_RESET_DELAY-1:0], rst_n === 1'b1};
+
+  assign logic_rst_n = rst_n_history[TB_RESET_DELAY-1];
+  assign logic_rst_n_before = rst_n_history[TB_RESET_DELAY];
+
+  // Lane receiver. It restarts while the logic is in reset, because until
+  // then the lanes still carry the stream from before the reset.
   sgr_lane_rx #(
     .N_LANES(N_LANES),
     .FINE_W (FINE_W)
   ) u_rx (
     .i_clk      (clk),
-    .i_rst_n    (rst_n),
+    .i_rst_n    (logic_rst_n),
     .i_lane_data(lane_data),
     .i_cycle    (cycle)
   );
@@ -168,14 +181,32 @@ module tb_top
   } inject_seen_t;
 
   inject_seen_t inject_log[$];
-  int unsigned reset_cycles = 0;
 
-  // A reset acts two cycles after it is sampled, so o_inject is checked from the fourth cycle of reset
+  // Every flop holds its reset value in the cycle after one in which the
+  // logic was in reset, so o_inject is low and every lane byte is zero then.
+  // The first frame must start within 16 cycles of the logic leaving reset.
+  localparam int unsigned FIRST_FRAME_CYCLES = 16;
+
+  longint unsigned logic_running_since = 0;
+  bit first_frame_due = 1'b0;
+
   always @(posedge clk) begin
     #1;
-    reset_cycles = (rst_n === 1'b1) ? 0 : reset_cycles + 1;
-    if (reset_cycles > 3 && inject !== '0)
-      $fatal(1, "FAIL [%s seed %0d] cycle %0d: o_inject expected low in reset, seen %h", setup, seed, cycle, inject);
+    if (logic_rst_n_before === 1'b0 && inject !== '0)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: o_inject expected low after a cycle in reset, seen %h", setup, seed,
+             cycle, inject);
+    if (logic_rst_n_before === 1'b0 && lane_data !== '0)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: o_lane_data expected zero after a cycle in reset, seen %h", setup,
+             seed, cycle, lane_data);
+    if (logic_rst_n !== 1'b1) first_frame_due = 1'b0;
+    if (logic_rst_n_before === 1'b0 && logic_rst_n === 1'b1) begin
+      logic_running_since = cycle;
+      first_frame_due = 1'b1;
+    end
+    if (first_frame_due && logic_rst_n_before === 1'b1 && lane_data !== '0) first_frame_due = 1'b0;
+    if (first_frame_due && cycle > logic_running_since + FIRST_FRAME_CYCLES)
+      $fatal(1, "FAIL [%s seed %0d] cycle %0d: no frame on the lanes by cycle %0d, %0d cycles after the logic left reset",
+             setup, seed, cycle, logic_running_since + FIRST_FRAME_CYCLES, FIRST_FRAME_CYCLES);
     if (rst_n === 1'b1 && inject !== '0) begin
       inject_seen_t seen;
       seen.cycle = cycle;
@@ -187,10 +218,10 @@ module tb_top
   end
 
   // The design's assertions see random state until the first reset has
-  // passed the reset synchronizer, so they are held off for four cycles.
+  // reached every flop, so they are held off until two cycles after that.
   initial begin
     $assertoff;
-    repeat (4) @(posedge clk);
+    repeat (TB_RESET_DELAY + 2) @(posedge clk);
     $asserton;
   end
 
@@ -201,6 +232,7 @@ module tb_top
 `include "sgr_queue_tests.svh"
 `include "sgr_lane_tests.svh"
 `include "sgr_cluster_tests.svh"
+`include "sgr_reset_tests.svh"
 
   // Watchdogs and progress
   longint unsigned progress_cycles = 0;

@@ -9,7 +9,7 @@ localparam int unsigned PATTERN_GAP = 24;
 `ifndef SGR_NETLIST
 sgr_cover_cluster u_cover_cluster (
   .i_clk      (clk),
-  .i_rst_n    (rst_n),
+  .i_rst_n    (logic_rst_n),
   .i_clear    (u_dut.u_cluster.i_clear),
   .i_in_valid (u_dut.u_cluster.i_item_valid),
   .i_in_ready (u_dut.u_cluster.o_item_ready),

@@ -505,10 +505,11 @@ task automatic check_front_end_hits(timing_hit_t hits[$]);
                      hits[h].pixel, hits[h].col, hits[h].row, hits[h].crossing));
 endtask
 
-// Conversions on one pixel in every cycle from before the reset ends to a few
-// cycles after it, all of them ignored. The release comes 10 cycles after the
-// call, and crossing 1 starts at least 11 cycles after the release.
-localparam int unsigned RESET_CONVERSIONS = 15;
+// Conversions on one pixel in every cycle from before the reset ends to four
+// cycles after the logic leaves it, all of them ignored. The release comes 10
+// cycles after the call, and crossing 1 starts at least TB_RESET_DELAY + 9
+// cycles after the release.
+localparam int unsigned RESET_CONVERSIONS = TB_RESET_DELAY + 13;
 
 // The model settles a latency write as accepted only when every earlier
 // trigger and header is 3,000 cycles old, so the write waits this long
@@ -574,7 +575,8 @@ task automatic test_fine_timing();
 
   reset_timing_cases(reset_cases, before_reset);
   calib_reset();
-  if (epoch_reset_cycle < before_reset + 3 || epoch_reset_cycle + 4 > before_reset + 1 + RESET_CONVERSIONS)
+  if (epoch_reset_cycle < before_reset + 3 ||
+      epoch_reset_cycle + TB_RESET_DELAY + 4 > before_reset + 1 + RESET_CONVERSIONS)
     fail($sformatf("reset released in cycle %0d, outside the conversions of cycles %0d to %0d", epoch_reset_cycle,
                    before_reset + 2, before_reset + 1 + RESET_CONVERSIONS));
   crossing_one_cases(reset_cases);

@@ -44,7 +44,15 @@ task automatic chip_reset(int unsigned cycles = 8);
   @(posedge clk);
   #1;
   rst_n = 1'b1;
-  epoch_reset_cycle = cycle;
+  start_epoch(cycle);
+endtask
+
+// A new epoch after i_rst_n went high in cycle released. The logic keeps
+// running for TB_RESET_DELAY cycles after an assertion, so the epoch's
+// bookkeeping waits until the reset has reached it. Returns in crossing 0.
+task automatic start_epoch(longint unsigned released);
+  while (cycle < released + TB_RESET_DELAY) tick();
+  epoch_reset_cycle = released;
   epoch_first_event = u_rx.events.size();
   epoch_first_service = u_rx.services.size();
   epoch_first_frame = u_cmd.log.size();
@@ -539,7 +547,6 @@ task automatic test_clear();
   check_link_clean();
 endtask
 
-// Chip reset in the middle of traffic, a command nibble and a hit in the first cycle after it
 // A clear while the builder is held on large events and one column has read
 // past two later slots. Before it, 58 data events move every slot pointer
 // into its second ring turn, so the six large events take slots 26 to 31 and
@@ -601,76 +608,6 @@ task automatic test_clear_ahead();
   check_epoch();
   check_link_clean();
 endtask
-
-task automatic test_reset();
-  int unsigned latency = 100;
-  longint start;
-  longint unsigned reset_cycle;
-  longint unsigned release_cycle;
-  int unsigned first_event;
-  chip_reset();
-  lock_link();
-  set_latency(latency);
-  start = crossing + 8;
-  fork
-    random_traffic(start, start + 800, latency, 20, 70, 20);
-    begin
-      wait_crossing(start + 500);
-      tick($urandom_range(8));
-      reset_cycle = cycle;
-    end
-  join_any
-  disable fork;
-
-  // events sent before the reset must be a prefix of the expected stream
-  check_epoch(1, reset_cycle);
-
-  // reset in mid-traffic
-  @(posedge clk);
-  #1;
-  rst_n = 1'b0;
-  tick(5);
-  @(posedge clk);
-  #1;
-  rst_n = 1'b1;
-  release_cycle = cycle;
-  poke_cmd_valid = 1'b1;
-  poke_cmd_data = 4'h9;
-  u_fe.pulse_at_cycle(16 * (REGION_COLS * REGION_ROWS - 1) + 5, release_cycle + 1, 60);
-  @(posedge clk);
-  #1;
-  poke_cmd_valid = 1'b0;
-  epoch_reset_cycle = release_cycle;
-  epoch_first_event = u_rx.events.size();
-  epoch_first_service = u_rx.services.size();
-  epoch_first_frame = u_cmd.log.size();
-  epoch_first_hit = u_fe.hits.size();
-  epoch_first_slip = u_cmd.slip_crossings.size();
-  epoch_first_inject = inject_log.size();
-  upset_cycles.delete();
-  while (crossing < 0) tick();
-  epoch_crossing0_cycle = cycle - phase;
-  first_event = epoch_first_event;
-
-  // the pulse that started before crossing 0 must give no hit
-  for (int n = epoch_first_hit; n < u_fe.hits.size(); n++)
-    if (u_fe.hits[n].cycle < epoch_crossing0_cycle + 60)
-      $fatal(1, "FAIL [%s seed %0d] cycle %0d: front-end model recorded a hit before crossing 0", setup, seed,
-             u_fe.hits[n].cycle);
-
-  lock_link();
-  set_latency(latency);
-  u_cmd.trigger_at(longint'(crossing + 8), 4'h1);
-  start = crossing + 8;
-  random_traffic(start, start + 800, latency, 20, 70, 20);
-  wait_crossing(start + 800 + latency + 20);
-  read_counters();
-  drain();
-  if (epoch_first_event != first_event) $fatal(1, "FAIL [%s seed %0d]: epoch bookkeeping", setup, seed);
-  check_epoch();
-  check_link_clean();
-endtask
-
 
 // Helpers of the error and latency tests
 function automatic longint crossing_at(longint unsigned at);
@@ -1059,7 +996,6 @@ endtask
 `SGR_TEST(bcr)
 `SGR_TEST(clear)
 `SGR_TEST(clear_ahead)
-`SGR_TEST(reset)
 `SGR_TEST(link_errors)
 `SGR_TEST(latency_change)
 `SGR_TEST(queue_full)

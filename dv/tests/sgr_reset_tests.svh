@@ -1,0 +1,197 @@
+// Chip reset tests, included in tb_top after the cluster tests
+
+// Pixels of the last region driven around the start of an epoch: one rises
+// in the first cycle the logic runs, one converts in the first cycle of
+// crossing 1 and one in its second cycle, the first hit that counts
+localparam int unsigned RESET_DISC_PIXEL = 5;
+localparam int unsigned RESET_EARLY_PIXEL = 6;
+localparam int unsigned RESET_FIRST_PIXEL = 7;
+
+// Crossing of the first frame acted on after reset: 32 sync frames from crossing 0
+localparam longint FIRST_ACTED_CROSSING = 32 * 4;
+
+// Injection delay of the first epoch, long enough that the injection is
+// still pending when the reset reaches the logic
+localparam int unsigned RESET_INJECT_DELAY = 60;
+
+// i_rst_n low for low_cycles cycles from the next one. Once the logic can no
+// longer see a strobe, the strobes are moved so that the first regular one
+// falls in the first cycle the logic runs (released + TB_RESET_DELAY), with an
+// extra one in the cycle before, which must be ignored. A nibble is placed
+// on the link in that cycle as well. The link runs at nibble phase 0, so the
+// first sync frame starts in the first cycle of crossing 0.
+task automatic reset_in_traffic(int unsigned low_cycles, output longint unsigned asserted,
+                                output longint unsigned released);
+  longint unsigned runs_from;
+  if (u_cmd.nibble_phase != 0) fail("the reset test needs the link at nibble phase 0");
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  asserted = cycle;
+  released = asserted + low_cycles;
+  runs_from = released + TB_RESET_DELAY;
+  while (cycle < released || cycle < asserted + TB_RESET_DELAY - 1) begin
+    @(posedge clk);
+    #1;
+    if (cycle == released) rst_n = 1'b1;
+    if (cycle == asserted + TB_RESET_DELAY - 1) begin
+      u_pll.set_strobe_offset(int'(runs_from % 9));
+      u_pll.add_strobe(int'(runs_from - 1 - cycle));
+    end
+  end
+
+  // the last region's pixels around crossings 0 and 1
+  u_fe.pulse_at_cycle(16 * (REGION_COLS * REGION_ROWS - 1) + RESET_DISC_PIXEL, runs_from, 60);
+  u_fe.pulse_at_cycle(16 * (REGION_COLS * REGION_ROWS - 1) + RESET_EARLY_PIXEL, runs_from + 8, 30);
+  u_fe.pulse_at_cycle(16 * (REGION_COLS * REGION_ROWS - 1) + RESET_FIRST_PIXEL, runs_from + 9, 27);
+
+  // a nibble in the cycle before the first one taken
+  while (cycle < runs_from) begin
+    @(posedge clk);
+    #1;
+    poke_cmd_valid = cycle == runs_from - 1;
+    poke_cmd_data = 4'h9;
+  end
+  poke_cmd_valid = 1'b0;
+endtask
+
+// Calibration state of the testbench at the start of an epoch
+task automatic reset_calib_state();
+  reply_cursor = epoch_first_service;
+  pixcfg = new(REGION_COLS, REGION_ROWS);
+  u_fe.clear_masks();
+  active_latency = (MAX_LATENCY < 400) ? MAX_LATENCY : 400;
+  ctrl_value = 16'(N_LANES - 1);
+  fine_mode = 1'b0;
+  inject_requests.delete();
+  inj_conf_value = 16'h0010;
+endtask
+
+// Chip reset in mid-traffic, with events queued and on the lanes, a register
+// read and an injection pending, then accesses in the first cycles the
+// logic takes them. +reset_cycles sets how long i_rst_n is low, and 1 is the
+// short reset.
+task automatic test_reset();
+  int unsigned latency = 100;
+  int unsigned low_cycles = 6;
+  region_config_t layout[];
+  injection_t fired[$];
+  longint start;
+  longint unsigned asserted;
+  longint unsigned released;
+  longint unsigned runs_from;
+  longint unsigned read_decode = 0;
+  longint unsigned first_read_decode = 0;
+  int unsigned first_frame;
+  int unsigned directed_hits = 0;
+  int unsigned received;
+  longint first_trigger;
+  void'($value$plusargs("reset_cycles=%d", low_cycles));
+  if (low_cycles == 0) fail("+reset_cycles must be at least 1");
+  setup = $sformatf("%s reset %0d cycles", setup, low_cycles);
+
+  // injection enables on a quarter of the pixels, a long injection delay
+  calib_reset();
+  lock_link();
+  random_config(layout, 0, 25);
+  chain_write(0, 1'b1, layout);
+  pixcfg_load();
+  set_inj_conf(RESET_INJECT_DELAY, 3);
+  program_latency(latency);
+
+  // traffic until the front end is quiet, with the triggers of the last
+  // crossings still to come
+  start = crossing + 8;
+  random_traffic(start, start + 400, latency, 20, 70, 20);
+  wait_crossing(start + 400 + 25);
+  while (!u_fe.idle()) tick();
+
+  // the injection, then a read decoded just before the reset
+  first_frame = u_cmd.log.size();
+  send_injection(20);
+  read_reg(5'h01);
+  while (read_decode == 0) begin
+    tick();
+    for (int n = first_frame; n < u_cmd.log.size(); n++)
+      if (u_cmd.log[n].kind == FR_RDREG) read_decode = u_cmd.log[n].decode_cycle;
+  end
+  while (cycle < read_decode) tick();
+  tick($urandom_range(8));
+  injections(fired);
+  if (fired.size() != 1) fail($sformatf("expected one injection frame before the reset, found %0d", fired.size()));
+
+  reset_in_traffic(low_cycles, asserted, released);
+  runs_from = released + TB_RESET_DELAY;
+  $display("reset: i_rst_n low in cycles %0d to %0d, logic in reset in cycles %0d to %0d", asserted, released - 1,
+           asserted + TB_RESET_DELAY, runs_from - 1);
+
+  // the cases before the reset were really pending when it reached the logic
+  if (fired[0].fire_cycle <= asserted + TB_RESET_DELAY)
+    fail($sformatf("the injection of cycle %0d is not pending when the reset reaches the logic", fired[0].fire_cycle));
+  for (int n = epoch_first_service; n < u_rx.services.size(); n++)
+    if (u_rx.services[n].is_reply && u_rx.services[n].cycle > read_decode)
+      fail($sformatf("the reply to the read decoded in cycle %0d left in cycle %0d, before the reset", read_decode,
+                     u_rx.services[n].cycle));
+  if (u_rx.events.size() == epoch_first_event) fail("no event received before the reset");
+
+  // events received until the reset reached the logic must be a prefix of the expected stream
+  check_epoch(1, asserted + TB_RESET_DELAY);
+  received = 0;
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++)
+    if (u_rx.events[n].header_cycle < asserted + TB_RESET_DELAY) received++;
+  if (model.events.size() <= received)
+    fail($sformatf("all %0d expected events were received before the reset reached the logic", received));
+
+  start_epoch(released);
+  reset_calib_state();
+  if (epoch_crossing0_cycle != runs_from)
+    fail($sformatf("crossing 0 starts in cycle %0d, expected %0d", epoch_crossing0_cycle, runs_from));
+
+  // the first frame acted on is the one after the 32nd sync frame from crossing 0
+  wait_crossing(FIRST_ACTED_CROSSING - 3);
+  if (u_cmd.next_frame_crossing() != FIRST_ACTED_CROSSING)
+    fail($sformatf("the next frame starts in crossing %0d, expected %0d", u_cmd.next_frame_crossing(),
+                   FIRST_ACTED_CROSSING));
+  first_frame = u_cmd.log.size();
+  read_reg(5'h01);
+  lock_link();
+  for (int n = first_frame; n < u_cmd.log.size(); n++)
+    if (u_cmd.log[n].kind == FR_RDREG && u_cmd.log[n].crossing == FIRST_ACTED_CROSSING)
+      first_read_decode = u_cmd.log[n].decode_cycle;
+  if (first_read_decode == 0) fail($sformatf("no read frame from crossing %0d", FIRST_ACTED_CROSSING));
+
+  // crossings 0 and 1 selected at the reset latency
+  first_trigger = longint'(active_latency);
+  if (first_trigger < u_cmd.next_frame_crossing())
+    fail($sformatf("the reset latency %0d has passed before the link locked", active_latency));
+  u_cmd.trigger_at(first_trigger, tag_for(first_trigger));
+  u_cmd.trigger_at(first_trigger + 1, tag_for(first_trigger + 1));
+
+  // traffic at the reset latency, light enough that no region buffer overflows
+  start = crossing + 8;
+  random_traffic(start, start + 600, active_latency, 6, 60, 20);
+  wait_crossing(start + 600 + active_latency + 20);
+  read_counters();
+  drain();
+
+  // of the directed pixels, only the one converting in the second cycle of crossing 1 is a hit
+  for (int n = epoch_first_hit; n < u_fe.hits.size(); n++) begin
+    tb_hit_t hit = u_fe.hits[n];
+    if (hit.col != REGION_COLS - 1 || hit.row != REGION_ROWS - 1 || hit.crossing > 6) continue;
+    if (hit.pixel != RESET_DISC_PIXEL && hit.pixel != RESET_EARLY_PIXEL && hit.pixel != RESET_FIRST_PIXEL) continue;
+    if (hit.pixel != RESET_FIRST_PIXEL || hit.crossing != 1 || hit.phase != 0 || hit.tot != 3)
+      fail($sformatf("front-end model lists pixel %0d in crossing %0d phase %0d ToT %0d", hit.pixel, hit.crossing,
+                     hit.phase, hit.tot));
+    directed_hits++;
+  end
+  if (directed_hits != 1)
+    fail($sformatf("expected the one hit of crossing 1 from the directed pixels, found %0d", directed_hits));
+
+  check_epoch();
+  if (model.replies.size() == 0 || model.replies[0].decode_cycle != first_read_decode)
+    fail($sformatf("the model does not answer the read decoded in cycle %0d first", first_read_decode));
+  check_inject_model();
+  check_link_clean();
+endtask
+
+`SGR_TEST(reset)
