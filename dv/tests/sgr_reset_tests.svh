@@ -72,7 +72,7 @@ endtask
 // logic takes them. +reset_cycles sets how long i_rst_n is low, and 1 is the
 // short reset.
 task automatic test_reset();
-  int unsigned latency = 100;
+  int unsigned latency = 32;
   int unsigned low_cycles = 6;
   region_config_t layout[];
   injection_t fired[$];
@@ -86,6 +86,8 @@ task automatic test_reset();
   int unsigned directed_hits = 0;
   int unsigned received;
   longint first_trigger;
+  longint last_frame;
+  bit outstanding;
   void'($value$plusargs("reset_cycles=%d", low_cycles));
   if (low_cycles == 0) fail("+reset_cycles must be at least 1");
   setup = $sformatf("%s reset %0d cycles", setup, low_cycles);
@@ -99,14 +101,22 @@ task automatic test_reset();
   set_inj_conf(RESET_INJECT_DELAY, 3);
   program_latency(latency);
 
-  // traffic until the front end is quiet, with the triggers of the last
-  // crossings still to come
+  // traffic, then clusters in four crossings that one frame triggers
   start = crossing + 8;
   random_traffic(start, start + 400, latency, 20, 70, 20);
-  wait_crossing(start + 400 + 25);
-  while (!u_fe.idle()) tick();
+  while (u_cmd.requests.size() != 0) tick();
+  last_frame = u_cmd.frame_crossing_of(crossing + latency + 8);
+  for (longint c = last_frame - latency; c < last_frame - latency + 4; c++) begin
+    wait_crossing(c - 3);
+    /*verilator unroll_disable*/
+    for (int unsigned region = 0; region < REGION_COLS * REGION_ROWS; region++)
+      if ($urandom_range(1) == 0) random_cluster(c);
+    u_cmd.trigger_at(c + latency, tag_for(c + latency));
+  end
 
-  // the injection, then a read decoded just before the reset
+  // the injection and a read follow the trigger frame, and the reset follows the read
+  wait_crossing(last_frame);
+  while (!u_fe.idle()) tick();
   first_frame = u_cmd.log.size();
   send_injection(20);
   read_reg(5'h01);
@@ -137,10 +147,14 @@ task automatic test_reset();
   // events received until the reset reached the logic must be a prefix of the expected stream
   check_epoch(1, asserted + TB_RESET_DELAY);
   received = 0;
-  for (int n = epoch_first_event; n < u_rx.events.size(); n++)
-    if (u_rx.events[n].header_cycle < asserted + TB_RESET_DELAY) received++;
-  if (model.events.size() <= received)
-    fail($sformatf("all %0d expected events were received before the reset reached the logic", received));
+  outstanding = 1'b0;
+  for (int n = epoch_first_event; n < u_rx.events.size(); n++) begin
+    if (u_rx.events[n].header_cycle >= asserted + TB_RESET_DELAY) continue;
+    received++;
+    if (u_rx.events[n].records.size() < u_rx.events[n].record_count) outstanding = 1'b1;
+  end
+  if (model.events.size() > received) outstanding = 1'b1;
+  if (!outstanding) fail("no event was queued or on the lanes when the reset reached the logic");
 
   start_epoch(released);
   reset_calib_state();
