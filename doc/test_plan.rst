@@ -386,11 +386,13 @@ clear_ahead        Fifty-eight one-hit events move every slot pointer into its s
                    so it finds the last column ahead of the builder and across the wrap. The
                    events around the clear follow the Clear bounds, and traffic after it must
                    be exact.
-reset              Chip reset in the middle of traffic, with ``i_rst_n`` low for 6 cycles, or
-                   for one with ``+reset_cycles=1``. The reset comes after an injection frame
-                   whose injection is due 60 crossings later and a read decoded at most 8
-                   cycles before, and the test fails unless both are still pending and events
-                   are still to come when the reset reaches the logic. Events received until
+reset              Chip reset in the middle of traffic at latency 32, with ``i_rst_n`` low for
+                   6 cycles, or for one with ``+reset_cycles=1``. A frame of four triggers on
+                   crossings full of clusters is followed by an injection frame whose
+                   injection is due 60 crossings later and by a read, and the reset comes at
+                   most 8 cycles after the read is decoded. The test fails unless the read and
+                   the injection are still pending and an event is queued or on the lanes
+                   when the reset reaches the logic. Events received until
                    then must be a prefix of the expected stream. The strobe falls in the first
                    cycle the logic runs (cycle ``R + 11``), with an extra strobe and a command
                    nibble in cycle ``R + 10``, which must be ignored. The link runs at nibble
