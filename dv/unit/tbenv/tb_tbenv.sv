@@ -117,7 +117,7 @@ module tb_tbenv;
   int unsigned pll_checked = 0;
 
   function automatic bit running_in(input longint unsigned c);
-    return c >= 3 && rst_of(c - 2);
+    return c > TB_RESET_DELAY && rst_of(c - TB_RESET_DELAY);
   endfunction
 
   always @(posedge clk) begin
@@ -1342,7 +1342,7 @@ module tb_tbenv;
     if (skew_on) begin
       for (int lane = 1; lane < N_LANES; lane++) u_rx.set_skew(lane, $urandom_range(0, 6 * 66));
     end
-    repeat (4) drive_reset(1'b0);
+    repeat (TB_RESET_DELAY + 2) drive_reset(1'b0);
     pll_check = 1'b1;
     cmd_check = 1'b1;
     was_running = 1'b0;
