@@ -27,7 +27,7 @@ module sgr_formal_cluster
   localparam int unsigned EVENTS_HELD = 8;
   localparam int unsigned EVENT_IDX_W = $clog2(EVENTS_HELD);
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned HEADERS_HELD = 5;
+  localparam int unsigned HEADERS_HELD = 6;
   localparam int unsigned DRAIN_SLACK = 8;
   localparam int unsigned EDGE = 4;
 
@@ -441,7 +441,7 @@ module sgr_formal_cluster
 
   a_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(quiet_r) <= 32'(held_r) + DRAIN_SLACK || (!out_valid && !u_dut.s1_valid_r
+    32'(quiet_r) <= 32'(held_r) + DRAIN_SLACK || (!out_valid && !u_dut.skid_valid_r && !u_dut.s1_valid_r
         && !u_dut.s2_valid_r && u_dut.store_idle && u_dut.table_empty
         && headers_out_r == headers_in_r));
 

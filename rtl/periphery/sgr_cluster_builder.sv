@@ -60,17 +60,31 @@ module sgr_cluster_builder
 
   // Input. After a clear every item but a header is dropped until the next
   // header, because the records of a cut event can still be on their way.
+  // The ready is the empty bit of a skid register in front of stage 1, so it
+  // leaves a flop. An item taken while stage 1 cannot load waits there and
+  // goes first when stage 1 frees.
   logic discard_r;
-  logic drop;
+  logic skid_valid_r;
+  enc_item_t skid_item_r;
+  fine_t skid_fine_r;
   logic take;
+  logic take_drop;
+  logic take_keep;
+  logic skid_drop;
+  logic s1_free;
   logic s1_load;
+  logic skid_load;
   logic transfer;
   logic s1_valid_r;
 
-  assign drop = (flush || discard_r) && (i_item.kind != ENC_HEADER);
-  assign o_item_ready = i_rst_n && (drop || !s1_valid_r || transfer);
+  assign o_item_ready = i_rst_n && !skid_valid_r;
   assign take = i_item_valid && o_item_ready;
-  assign s1_load = take && !drop;
+  assign take_drop = (flush || discard_r) && (i_item.kind != ENC_HEADER);
+  assign take_keep = take && !take_drop;
+  assign skid_drop = flush && (skid_item_r.kind != ENC_HEADER);
+  assign s1_free = !s1_valid_r || transfer;
+  assign s1_load = s1_free && (skid_valid_r ? !skid_drop : take_keep);
+  assign skid_load = take_keep && !s1_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -79,6 +93,24 @@ module sgr_cluster_builder
       discard_r <= 1'b0;
     end else if (flush) begin
       discard_r <= 1'b1;
+    end
+  end
+
+  // Skid register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid_r <= 1'b1;
+    end else if (skid_valid_r && (s1_load || skid_drop)) begin
+      skid_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_load) begin
+      skid_item_r <= i_item;
+      skid_fine_r <= i_item_fine;
     end
   end
 
@@ -98,8 +130,8 @@ module sgr_cluster_builder
 
   always_ff @(posedge i_clk) begin
     if (s1_load) begin
-      s1_item_r <= i_item;
-      s1_fine_r <= i_item_fine;
+      s1_item_r <= skid_valid_r ? skid_item_r : i_item;
+      s1_fine_r <= skid_valid_r ? skid_fine_r : i_item_fine;
     end
   end
 
@@ -428,6 +460,49 @@ module sgr_cluster_builder
     32'(control_push) + 32'(record_write) + 32'(prepare) <= 1);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+
+  // Skid register: an item taken always finds room, and every kept item
+  // reaches stage 1 once and in order unless a clear drops it from the skid
+  localparam int unsigned SEQUENCE_W = 16;
+
+  logic [SEQUENCE_W-1:0] sequence_in_r;
+  logic [SEQUENCE_W-1:0] skid_sequence_r;
+  logic [SEQUENCE_W-1:0] sequence_expected_r;
+  logic [SEQUENCE_W-1:0] load_sequence;
+
+  assign load_sequence = skid_valid_r ? skid_sequence_r : sequence_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sequence_in_r <= '0;
+      skid_sequence_r <= '0;
+      sequence_expected_r <= '0;
+    end else begin
+      if (take_keep) begin
+        sequence_in_r <= sequence_in_r + 1'b1;
+      end
+      if (skid_load) begin
+        skid_sequence_r <= sequence_in_r;
+      end
+      if (s1_load) begin
+        sequence_expected_r <= load_sequence + 1'b1;
+      end else if (skid_valid_r && skid_drop) begin
+        sequence_expected_r <= skid_sequence_r + 1'b1;
+      end
+    end
+  end
+
+  a_take_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && skid_valid_r));
+  a_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !s1_load || load_sequence == sequence_expected_r);
+  a_skid_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sequence_expected_r == (skid_valid_r ? skid_sequence_r : sequence_in_r));
+  a_skid_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skid_valid_r || sequence_in_r == skid_sequence_r + 1'b1);
   a_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !s2_valid_r || s2_item_r.kind inside {ENC_HEADER, ENC_RECORD, ENC_END});
