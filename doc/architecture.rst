@@ -1051,6 +1051,24 @@ the record into the store. Header and end items wait in the second stage
 until every cluster of their event has left, and then go to the three-entry
 output FIFO, which the walk's records also enter.
 
+Whether the first stage can load depends on the second stage's decision for
+the current cycle (store full, a merge being prepared, a header waiting for
+the drain). That decision is settled late in the cycle, and a ready taken
+from it would leave the event builder's item FIFO only the rest of the
+cycle for its pop, with each unit's layout budgeted as if it owned the
+path. So a skid register sits in front of the first stage, and
+``o_item_ready`` is its empty bit, gated only by the reset. An item taken
+while the first stage can load goes straight in, and one taken while it
+cannot waits in the skid register. Ready then falls in the next cycle, and
+the skid register goes first into the first stage when it frees, so order
+is kept. Ready rises again in the cycle after the skid empties, and the
+next item can enter the first stage in that cycle, so one item a cycle
+still passes and a header that finds the first stage free takes no extra
+cycle. For example, with the store full a record waits in the second
+stage, the next in the first stage and a third in the skid register, and
+the event builder sees ready low from the cycle after it handed over the
+third.
+
 The cluster table has 18 numbers, 16 for open clusters and two more for
 closed clusters that wait to enter the close queue. A number holds the head
 and tail of its member list, its member count, its split mark and whether
@@ -1091,10 +1109,10 @@ pointers and both tables up again at every header, so an upset in them is
 gone by the next event.
 
 The unit empties itself in the first cycle of a clear: the store, the tables,
-the cluster table and the close queue, and a record or end item in either
-stage. A header in either stage stays, so every header in the unit still goes
-on to the encoder and an event that the event builder has already taken from
-the queue cannot vanish. From that cycle on, every item but a header is
+the cluster table and the close queue, and a record or end item in the skid
+register or either stage. A header in any of the three stays, so every
+header in the unit still goes on to the encoder and an event that the event
+builder has already taken from the queue cannot vanish. From that cycle on, every item but a header is
 dropped at the input until the next header arrives, because records of a cut
 event can still be on their way from the event builder. The unit then runs on
 while the clear lasts, since the event builder keeps sending header-only
@@ -1105,12 +1123,14 @@ usual. An end item that waited in the second stage for its event's clusters is
 dropped too, so that event is cut as well and, like the event being merged,
 ends without an end item.
 
-The unit holds at most 69 items: 64 records in the store, one item in each
-of the two stages, and three in the output FIFO with a read in flight. This
-is the figure that the specification adds to the 12 items of the event
-builder and the encoder under *Leaving the event queue*. A header takes
-3 cycles from the input handshake to ``o_item_valid`` when no cluster of
-the previous event is left, in both formats.
+The unit holds at most 70 items: 64 records in the store, one item in the
+skid register and one in each of the two stages, and three in the output
+FIFO with a read in flight. This is the figure that the specification adds
+to the 12 items of the event builder and the encoder under *Leaving the
+event queue*. A header takes 3 cycles from the input handshake to
+``o_item_valid`` when no cluster of the previous event is left, in both
+formats, and a header that waits in the skid register takes as many cycles
+more as it waits there.
 
 The record store is the block's first memory. ``sgr_ram_1r1w`` has a write
 port and a read port with data one cycle after the read enable, and is a

@@ -580,19 +580,19 @@ scheduling) and the event words defined under Fine time.
   ``b(n) + 3`` or later.
 * The builder hands a stream of *items* through the cluster builder to the
   encoder: every header, every record, and one end item after the records of
-  each data event. When it takes the header of event ``n``, at most 81
+  each data event. When it takes the header of event ``n``, at most 82
   items ahead of that header wait in the builder, the cluster builder and
   the encoder, and at most 11 event words wait between the encoder and the
-  frames. Of the 81 items, the cluster builder holds at most 69.
+  frames. Of the 82 items, the cluster builder holds at most 70.
 
 The last rule bounds ``b(n)`` from below. Items are numbered in the order in
 which they reach the encoder, which in an event with format bit 1 is the
 order of the clusters. Let item ``h`` be the header of event ``n`` and let
-word ``w`` be the event word in which item ``h - 81`` starts, where an end
+word ``w`` be the event word in which item ``h - 82`` starts, where an end
 item counts as starting in the word of the item before it. Every event word
 before ``w`` has left the encoder by ``b(n)`` and at most 11 of them wait, so
 word ``w - 12`` was filled in cycle ``b(n) - 1`` or earlier. For example, if
-the header of event ``n`` is item 100 and item 19 starts in event word 30,
+the header of event ``n`` is item 100 and item 18 starts in event word 30,
 word 18 was filled before ``b(n)``.
 
 Injection and self-trigger
@@ -911,8 +911,9 @@ steps in this order:
 At the end of the event every open cluster closes, not split. The limits
 count open clusters only, so every split mark follows from the event's
 records alone and never from the lane's timing. When the cluster builder
-holds 64 records, open and closed, it holds its input, which delays the
-event but splits nothing.
+holds 64 records, open and closed, the items behind them fill its input
+stages and it then holds its input, which delays the event but splits
+nothing.
 
 For example, the records in column 2, rows 1 and 3, are not neighbours and
 open two clusters. A record in column 3, row 2 that touches both merges them,
@@ -1095,7 +1096,11 @@ may watch its input items (``i_item_valid``, ``o_item_ready``, ``i_item``),
 its output items (``o_item_valid``, ``i_item_ready``, ``o_item``,
 ``o_item_mark``) and its clear input (``i_clear``) to see a header that
 waits in the unit or an input held on a full store. An item passes a
-valid/ready port in every cycle in which both are high.
+valid/ready port in every cycle in which both are high, and an item that
+has passed the input is in the unit. ``o_item_ready`` comes from a
+register and is gated only by the reset, so it never depends on the unit's
+inputs of the same cycle (``i_item_valid``, ``i_item``, ``i_clear`` or
+``i_item_ready``).
 
 Error handling
 --------------
