@@ -60,11 +60,14 @@ module sgr_cluster_builder
 
   // Input. After a clear every item but a header is dropped until the next
   // header, because the records of a cut event can still be on their way.
-  // The ready is the empty bit of a skid register in front of stage 1, so it
-  // leaves a flop. An item taken while stage 1 cannot load waits there and
-  // goes first when stage 1 frees.
+  // An item taken while stage 1 cannot load waits in a skid register and
+  // goes first when stage 1 frees. The ready is registered from the skid's
+  // fill in a flop of its own, because the skid valid bit fans out to every
+  // data enable and would reach the port late.
   logic discard_r;
+  logic ready_r;
   logic skid_valid_r;
+  logic skid_valid_nxt;
   enc_item_t skid_item_r;
   fine_t skid_fine_r;
   logic take;
@@ -77,7 +80,7 @@ module sgr_cluster_builder
   logic transfer;
   logic s1_valid_r;
 
-  assign o_item_ready = i_rst_n && !skid_valid_r;
+  assign o_item_ready = i_rst_n && ready_r;
   assign take = i_item_valid && o_item_ready;
   assign take_drop = (flush || discard_r) && (i_item.kind != ENC_HEADER);
   assign take_keep = take && !take_drop;
@@ -85,6 +88,7 @@ module sgr_cluster_builder
   assign s1_free = !s1_valid_r || transfer;
   assign s1_load = s1_free && (skid_valid_r ? !skid_drop : take_keep);
   assign skid_load = take_keep && !s1_free;
+  assign skid_valid_nxt = skid_load || (skid_valid_r && !s1_load && !skid_drop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,10 +104,10 @@ module sgr_cluster_builder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skid_valid_r <= 1'b0;
-    end else if (skid_load) begin
-      skid_valid_r <= 1'b1;
-    end else if (skid_valid_r && (s1_load || skid_drop)) begin
-      skid_valid_r <= 1'b0;
+      ready_r <= 1'b1;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      ready_r <= !skid_valid_nxt;
     end
   end
 
@@ -492,6 +496,8 @@ module sgr_cluster_builder
     end
   end
 
+  a_ready_from_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == !skid_valid_r);
   a_take_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && skid_valid_r));
   a_skid_order :
