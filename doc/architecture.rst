@@ -1057,17 +1057,18 @@ the drain). That decision is settled late in the cycle, and a ready taken
 from it would leave the event builder's item FIFO only the rest of the
 cycle for its pop, with each unit's layout budgeted as if it owned the
 path. So a skid register sits in front of the first stage, and
-``o_item_ready`` is its empty bit, gated only by the reset. An item taken
-while the first stage can load goes straight in, and one taken while it
-cannot waits in the skid register. Ready then falls in the next cycle, and
-the skid register goes first into the first stage when it frees, so order
-is kept. Ready rises again in the cycle after the skid empties, and the
-next item can enter the first stage in that cycle, so one item a cycle
-still passes and a header that finds the first stage free takes no extra
-cycle. For example, with the store full a record waits in the second
-stage, the next in the first stage and a third in the skid register, and
-the event builder sees ready low from the cycle after it handed over the
-third.
+``o_item_ready`` is its empty bit, gated only by the reset. That bit has a
+flop of its own, apart from the skid's valid bit, which fans out to every
+data enable of the skid and the first stage. An item taken while the first
+stage can load goes straight in, and one taken while it cannot waits in
+the skid register. Ready then falls in the next cycle, and the skid
+register goes first into the first stage when it frees, so order is kept.
+Ready rises again in the cycle after the skid empties, and the next item
+can enter the first stage in that cycle, so one item a cycle still passes
+and a header that finds the first stage free takes no extra cycle. For
+example, with the store full a record waits in the second stage, the next
+in the first stage and a third in the skid register, and the event builder
+sees ready low from the cycle after it handed over the third.
 
 The cluster table has 18 numbers, 16 for open clusters and two more for
 closed clusters that wait to enter the close queue. A number holds the head
