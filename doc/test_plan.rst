@@ -235,8 +235,8 @@ bounds to the received stream:
   filled. A frame received in cycle ``r`` on lane ``l`` was filled in cycle
   ``r - 15 + l``, as for replies.
 * When a header is taken, the frame of the word 12 words before the word in
-  which the item 81 places ahead starts was already filled. Items are
-  counted in the order in which they reach the encoder, and 81 is the bound
+  which the item 82 places ahead starts was already filled. Items are
+  counted in the order in which they reach the encoder, and 82 is the bound
   that the specification gives for the builder, the cluster builder and the
   encoder together.
 * The takes come in event order, each after its event's decision cycle.

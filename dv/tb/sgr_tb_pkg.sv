@@ -28,7 +28,7 @@ package sgr_tb_pkg;
 
   // Items that the cluster builder can hold at once, as Leaving the event
   // queue gives them
-  localparam int CLUSTER_ITEMS_HELD = 69;
+  localparam int CLUSTER_ITEMS_HELD = 70;
 
   // Items and event words ahead of a header taken from the event queue, at
   // most
