@@ -166,11 +166,11 @@ nothing else, so it does not end the ToT count of the pixel's earlier hit.
 The pixel TDCs sit over their region and are clocked from the region's own
 clock tree, so ``i_tdc_hit`` and ``i_tdc_code`` change later than the other
 inputs. The values of cycle ``c`` are launched by rising edge ``c`` as it
-reaches the region's flops, which is 93.6 to 194.5 ps (fast to slow corner)
+reaches the region's flops, which is 94.2 to 183.2 ps (fast to slow corner)
 after it reaches the region's ``i_clk`` pin, and the region samples them at
 edge ``c + 1``. The front end must hold the values of cycle ``c - 1`` at the
-region's pins until at least 93.6 ps after edge ``c`` at the region's clock
-pin, and must drive the values of cycle ``c`` there no later than 1,027.6 ps
+region's pins until at least 94.2 ps after edge ``c`` at the region's clock
+pin, and must drive the values of cycle ``c`` there no later than 1,016.3 ps
 after it. That is 833.1 ps (30% of the period) after the edge at the
 region's flops at the largest insertion delay. The layout times these ports
 with these two delays at both corners.
