@@ -620,3 +620,82 @@ testbench (``dv/unit/cluster``), and the others are top-level runs.
        ``exact_cluster_on_4x4``, ``exact_cluster_off_4x4``,
        ``exact_cluster_on_96x4``, ``exact_cluster_off_96x4``,
        ``cluster_switch_4x4`` and ``cluster_switch_8x4_2lanes``, which pass.
+
+Link mode, reset and sign-off findings
+--------------------------------------
+
+A top-level test that switched PRBS mode on and off with events and replies
+on the lanes, and a reading of the constraints against the layout runs, gave
+these cases. The fixes changed the framer, the reset distribution, the
+cluster builder's input and the layout constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 29-word event is on one lane when a write sets PRBS mode. The lane
+       switches to PRBS four cycles after the decode, in the middle of a
+       frame, and the frames already filled (a frame is filled 7 cycles
+       before its first byte leaves) never appear, so 27 or 28 words
+       arrive. Replies in those frames are lost the same way.
+     - high
+     - The scheduler holds every slot from the write on, every frame filled
+       before it is sent whole, and the lanes switch to PRBS only at a
+       gearbox group boundary.
+     - ``prbs_entry_4x4``, ``prbs_entry_8x4_2lanes`` and
+       ``prbs_entry_4x8_4lanes``, which failed on the old framer and pass,
+       and the PRBS runs of ``dv/unit/framer``, which pass.
+   * - When PRBS mode ends the lanes switch back in the middle of a frame and
+       the first frame carries a waiting word or reply. The scrambler ran on
+       through PRBS mode, so its state is not the last 58 payload bits on
+       the line and no descrambler can read that frame. A CHIP_ID reply
+       arrives with its top bits wrong.
+     - high
+     - Frames resume at a group boundary, and the first 64 lane slots carry
+       only idle or alignment frames, enough for a receiver to regain block
+       lock and fill its descrambler. Words, replies and counters go on from
+       the 65th slot.
+     - ``prbs_exit_4x4``, ``prbs_exit_8x4_2lanes`` and
+       ``prbs_exit_4x8_4lanes``, read by a receiver whose descrambler runs on
+       the line alone. They failed on the old framer and pass.
+   * - The synchronized reset drove every flop of the chip from one flop
+       within a cycle, across a region array about 7 by 6 mm, and a false
+       path in the top-level synthesis run left it untimed. No layout run
+       held the synchronizer and its load.
+     - high
+     - Nine register stages after the synchronizer carry the reset to every
+       flop: a pipe of its own for each periphery unit, and for the matrix a
+       stage beside the control bundle's launch, the column base register,
+       the spine hops and a pad per control group. Each reset net is driven
+       by a flop in the layout run of its loads, or reaches a block port from
+       a neighbouring flop like any data signal. The false path is gone.
+     - ``reset_4x4``, ``reset_short_4x4``, ``reset_8x4_2lanes`` and
+       ``reset_short_8x4_2lanes``, the column unit runs with a one-cycle
+       reset in mid-traffic, the column proof and ``make gate``, which pass.
+   * - The event builder's input ``i_item_ready`` arrived 1,650 ps after the
+       clock, combinational through the cluster builder's second stage, while
+       both units' layouts assumed 834 ps of the period outside them.
+     - medium
+     - The cluster builder takes items through a skid register, and its
+       ready leaves a flop. Layout gives every port the larger of its default
+       share and the budget that synthesis writes from the parents' timing.
+     - the ``dv/unit/cluster`` runs, the cluster builder proof and the
+       top-level cluster runs, which pass. ``make synth`` writes the budgets.
+       The event builder's layout passed with the earlier 1,650 ps budget on
+       ``i_item_ready``, and ``make synth`` now gives that port 180 ps.
+   * - The clock was signed off at 2,780 ps, which is 359.7 MHz.
+     - low
+     - Synthesis and layout use 2,777 ps.
+     - ``make synth`` and the ``make pnr`` runs that the README lists at
+       2,777 ps.
+   * - The slice times the TDC inputs from the clock pin of the region they
+       feed plus its insertion delay, a launch rule that the interface did
+       not state.
+     - low
+     - The interface states the launch edge and the hold and arrival of the
+       TDC inputs at the region's pins as a requirement on the front end.
+     - The slice SDC.
