@@ -41,14 +41,23 @@ Software sees the registers through `sw/sgr_regs.h`.
 | Command decoder | 32-symbol DC-balanced table, lock and relock, two-nibble-slip detection, triggers, register access, BCR, ECR, clear, injection and global pulse |
 | Trigger control | Five units: frame intake, trigger maps, 32-slot table with broadcast and expiry, 64-entry event queue, and crossing control. Latency 32 to 511 with in-flight writes rejected, oldest valid crossing, clear, expiry age limit |
 | Event builder | Round-robin merge of the column FIFO heads, or raster order (columns, then rows) for a cluster-format event, header with count and flags, truncation at 1,024 records, the record format taken from `CTRL` bit 6 with each event |
-| Cluster builder | Row tables of the previous and current column, 16 open clusters with merges of up to four, limits of 32 open records and 16 open clusters with split marks, a 64-record store behind a 1R1W RAM wrapper (four ASAP7 register files of 64 by 64 bits in layout) and one record a cycle out per cluster |
+| Cluster builder | Row tables of the previous and current column, 16 open clusters with merges of up to four, limits of 32 open records and 16 open clusters with split marks, a 64-record store behind a 1R1W RAM wrapper (four ASAP7 register files of 64 by 64 bits in layout), one record a cycle out per cluster, and a skid register at its input so that its ready leaves a flop |
 | Hit encoder | A format bit at the start of every data event. Records as address relative to the previous record, binary-tree hitmap, phase and ToT, and with fine time on (`CTRL` bit 5, marked in header bit 23) a fine code for every fired pixel. Clusters as the first member's address and a split bit, then each member with a neighbour code or an escape and a follow bit. Packed into 64-bit words |
-| Output framer | 1 to 4 lanes, scrambler, service and alignment frames, PRBS-31, 66-to-8 gearbox |
+| Output framer | 1 to 4 lanes, scrambler, service and alignment frames, 66-to-8 gearbox, PRBS-31 entered and left at gearbox group boundaries so that no frame is cut, with 64 idle slots after it for the receiver to regain block lock |
 | Configuration | Triple-redundant registers with correction counters, 13 counters, pixel configuration chains with a separate active configuration |
 | Injection and self-trigger | Injection at a programmed crossing and phase with auto-trigger, hit-OR self-trigger on a programmable coincidence |
 
 Every unit has its own testbench under `dv/unit` and runs in the top-level
 tests against the reference model.
+
+The synchronized reset reaches every flop through nine register stages: a
+pipe of its own for each periphery unit, and for the matrix a stage beside
+the control bundle's launch, the column base register, a stage beside each
+control hop up the column and a pad in each control group. Every flop leaves
+reset in the same cycle, 11 cycles after `i_rst_n` rises. Every reset net
+is driven by a stage of its own pipe, so the layout run of the logic that it
+feeds times it like any other input (Reset in `doc/interface.rst`, Resets
+and errors in `doc/architecture.rst`).
 
 ## Parameters
 
@@ -135,15 +144,15 @@ are under Cluster building.
 | Encoded size of a rate-test cluster record | at most 40 bits on average | 36.5 bits (38.7 with event padding) | `make test` (`encoder.smooth`) |
 | Encoded size of a rate-test cluster record with fine time on | none, reported as measured | 46.4 bits at `FINE_W` 4, 38.9 at `FINE_W` 1 and 51.9 at `FINE_W` 6, without event padding | `make test` (`encoder.smooth`, `encoder.fine_narrow`, `encoder.fine_wide`) |
 | Merge throughput, one column with a record of a later slot behind its head | one record per cycle | 21 records of one slot in 22 cycles | `make test` (`builder.cols96`) |
-| Line and branch coverage of `rtl/` | at least 90% of each | On this RTL `make coverage` passed its 90% check over 164 instrumented runs in the two-core CI run, whose totals were not kept. On the state before the column split, 99.4% of lines (1,000 of 1,006) and 99.5% of branches (814 of 818), every file at 100% except `sgr_ttc_intake.sv` (85.0% of lines, 86.2% of branches) | `make coverage` |
-| Cover points of the test plan | every one hit | 113 of 113 | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% of each | On this RTL 99.5% of lines (1,357 of 1,364) and 99.6% of branches (1,108 of 1,112) over 202 instrumented runs, every file at 100% but `sgr_ttc_intake.sv` (85.0% of lines, 89.7% of branches) and `sgr_framer.sv` (97.0%, 97.8%) | `make coverage` |
+| Cover points of the test plan | every one hit | On this RTL 122 of 122 | `make coverage` |
 | Formal proofs at small sizes | every proof passes, bounded ones with their depth | 13 tasks. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, the region front end by PDR against a per-pixel reference, and lock loss is reached by a cover. All 13 passed on this RTL. The column, trigger-control and region front-end proofs caught 4 of 4, 12 of 12 and 8 of 8 planted faults (`scripts/run_formal.py --faults`, outside CI) | `make formal` |
-| Mutants | every one killed, at most two waived | 43 rows (two left with their lines in the column split), all killed on this RTL but M10 and M21, waived with the reasons in the table | `make mutants` |
+| Mutants | every one killed, at most two waived | On this RTL the 44 rows of the units in `dv/mutants/enabled` are all killed but M21, waived as equivalent with the reason in the table. M10 is killed by `region.clear_pointer`. The cluster builder's ten rows run outside CI (see Known issues) | `make mutants` |
 | Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
 | Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
-| Worst setup slack of any block at 2.78 ns, slow corner, before layout | not negative | +1,124 ps (`sgr_ttc_control`), +1,157 ps on the paths between the trigger-control units and +1,202 ps on the paths between units. At `FINE_W` 6 the five blocks that depend on it have +1,274 ps or more | `make synth` |
-| Whole-chip estimate at `FINE_W` 4 | none | 127.3 M cells, 24.9 M flops, 18.32 mm2 of cell area | `make synth` |
-| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | No unknown output in 3,000 cycles, and 301 events, 297 records and 14 register replies as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off. The whole target took 107 minutes on the loaded machine | `make gate` |
+| Worst setup slack of any block at 2,777 ps, slow corner, before layout | not negative | On this RTL +812 ps (`sgr_cluster_builder`), +1,120 ps or more for every block but the cluster builder, +1,154 ps on the paths between the trigger-control units and +1,252 ps on the paths between units. At `FINE_W` 6 the seven blocks that depend on it have +723 ps (cluster builder) or more | `make synth` |
+| Whole-chip estimate at `FINE_W` 4 | none | On this RTL 127.6 M cells, 25.1 M flops, 18.40 mm2 of cell area | `make synth` |
+| Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | On this RTL no unknown output in 3,000 cycles and the lanes all zeros in reset, and 318 events, 312 records and 14 register replies as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off. The whole target took 21 minutes on the loaded machine | `make gate` |
 
 ### Cluster building
 
@@ -166,118 +175,104 @@ building and Leaving the event queue), and the units in
 | Store full of closed clusters, one lane at 96 x 4 | input held, no split | 1,488 clusters, no split | `make test` (`top.cluster_store_full_1lane_96x4`) |
 | Cluster builder against its own reference | every cluster, member order and split mark exact, every header in order | 6 runs passed: random, stalls, limits (378 record-limit and 4,404 cluster-limit splits), clear (189 clears), upsets (140 flips in the list pointers and free map, 62 internal errors counted) and plain | `make test` (`cluster.*`) |
 | Cluster builder proof | no record lost or duplicated, every cluster whole, no header lost, CLEAR included | bounded to 14 cycles at 4 x 4 regions and `FINE_W` 1, with a cover task, and 5 of 5 planted faults caught (`scripts/run_formal.py --faults cluster`, outside CI) | `make formal` (`cluster.bmc`, `cluster.cover`) |
-| Synthesis at 2.78 ns, slow corner, `FINE_W` 4 | not negative | cluster builder 52,131 cells, 6,369 flops and 7,563.9 um2 with its four register files, +838 ps. Event builder 68,355 cells, 10,373 flops, 9,789.9 um2, +954 ps. Hit encoder 13,344 cells, 1,639 flops, 1,719.7 um2, +1,734 ps. Paths between units +989 ps | `make synth` |
-| Synthesis at `FINE_W` 6 | not negative | cluster builder 53,068 cells, +735 ps. Event builder 74,244 cells, +944 ps. Hit encoder 14,946 cells, +1,691 ps | `make synth` (second pass) |
-| Whole-chip estimate at `FINE_W` 4 | none | 127.35 M cells, 24.92 M flops, 18.33 mm2 | `make synth` |
-| Line and branch coverage of `rtl/`, and the cover points | at least 90% of each, every cover point hit | 99.5% of lines (1,319 of 1,325) and 99.6% of branches (1,064 of 1,068) over 188 instrumented runs, every cluster building file at 100%, and 122 of 122 cover points, the nine of cluster building among them | `make coverage` |
+| Synthesis at 2,777 ps, slow corner | not negative | see Synthesis, which is of this RTL | `make synth` |
 
 The event builder grew by 16,000 cells, 3,072 flops of which hold the
 columns with records of each queued event (32 entries of 96 bits) for the
-raster order. The register file library of the ASAP7 platform has one
-corner, which synthesis and layout use at both WC and BC. The synthesis
-report lists the cluster builder's `o_item` and `o_item_valid` as driven 26
-and 54 ps later in the top than its own run assumes, against +838 ps of
-slack.
+raster order. The cluster builder's input takes items through a skid
+register, so it can hold 70 items and its ready leaves a flop. That adds no
+cycle to the header path and moves the same records a cycle as before in its
+unit runs.
 
 ### CI time on two cores
 
 CI must pass within 120 minutes on a two-core machine, and we aim at half an
-hour. We ran `.ci/run` on a clean clone of this state with an empty `HOME`,
-`CI=true` and two jobs, pinned to two cores of the 8-core machine with
-`taskset` while layouts and other builds ran on the other six. Every target
-passed in 80.7 minutes, with 174 test runs passed and none failed or known,
-and its largest process took 2.0 GB. The per-target times below are read
+hour. We ran `.ci/run` on a clean clone of this state (the RTL and tests of
+this README) with an empty `HOME`, `CI=true` and two jobs, pinned to two
+cores of the 8-core machine with `taskset`. For its first 42 minutes the
+layouts, synthesis and builds of the other six cores could also run on those
+two, and after that they were kept off them. Every target passed in 64.7
+minutes, with 214 test runs passed and none failed or known, 15 formal tasks
+passed and 44 mutants killed or waived. The per-target times below are read
 from the build folders' file times.
 
-| Target | Before the cuts (min) | State before the late-pulse rule (min) | This state (min) |
-|---|---:|---:|---:|
-| `make lint` | 3.8 | 1.7 | 1.7 |
-| `make elab` | 4.5 | 2.5 | 2.1 |
-| `make test` | 101.0 | 65.0 | 60.4 |
-| `make coverage` | 0.1 | 0.1 | 0.1 |
-| `make formal` | 7.6 | 7.9 | 7.4 |
-| `make mutants` | 12.7 | 6.2 | 9.0 |
-| Total | 129.7 | 83.4 | 80.7 |
+| Target | Release RTL, two cores (min) | This state (min) |
+|---|---:|---:|
+| `make lint` and `make elab` | 3.8 | 2.3 |
+| `make test` | 60.4 | 51.6 |
+| `make coverage` | 0.1 | 0.1 |
+| `make formal` | 7.4 | 7.0 |
+| `make mutants` | 9.0 | 3.7 |
+| Total | 80.7 | 64.7 |
 
 Unit testbenches are compiled at `-O0`, because their runs take seconds.
 Flat `-O0` builds compile their model as one C++ file without precompiled
 headers, and ccache compiles the Verilator runtime library once for each set
-of flags. That took the unit builds from 55.5 to 12.3 CPU minutes and their
-runs from 0.7 to 4.9. `make lint` and `make elab` run two tools at a time,
-and `top.rate_48x40_fine`, which has no target, moved to `make rate-fine`.
-A second clean run of this state with `JOBS=4`, beside the layouts, passed
-in 83.0 minutes.
+of flags. `make lint` and `make elab` run two tools at a time, and the rate
+points with fine time and with cluster building on, which have no target,
+run in `make rate-fine` and `make rate-cluster`.
 
-The table is of the release RTL. On the cluster building state, `.ci/run`
-on a clean clone with an empty `HOME` and `JOBS=6`, with the whole 8-core
-machine, passed in 21.1 minutes: 200 test runs passed and none failed,
-15 formal tasks passed and 44 mutants were killed or waived. That state has
-not been timed on two cores.
-
-`make test` is still bound by the CPU. It spends 86 CPU minutes on builds
-(42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and 4 x 80 builds) and
-43.5 on runs, of which the 96 x 80 and 48 x 40 runs take 31.0. The figures
-move by about a fifth with the load on the other cores: `top.rate_48x40`
-took 516 s here and 645 s in the measurement before, with the same build.
+`make test` is bound by the CPU. On the release RTL it spent 86 CPU
+minutes on builds (42.6 on the six hierarchical 48 x 40, 96 x 80, 96 x 4 and
+4 x 80 builds) and 43.5 on runs, of which the 96 x 80 and 48 x 40 runs took
+31.0. The figures move by about a fifth with the load on the other cores.
 
 ### Synthesis
 
-`make synth` (20 minutes with two jobs, then 24 for its second pass, on the
-loaded 8-core machine) gives these blocks at full size, on the ASAP7 RVT cells
-at the slow corner. Its second pass runs the blocks whose size depends on
-`FINE_W` again at `FINE_W` 6, the widest code.
+`make synth` (8.5 minutes with two jobs for its first pass and 6.8 for its
+second, on the loaded 8-core machine) gives these blocks of this RTL at full
+size, on the ASAP7 RVT cells at the slow corner and 2,777 ps. Its second pass
+runs the blocks whose size depends on `FINE_W` again at `FINE_W` 6, the
+widest code.
 
 | Block | Cells | Flops | Area (um2) | Worst slack (ps) | At `FINE_W` 6: cells, flops, area, slack |
 |---|---:|---:|---:|---:|---|
-| sgr_region | 16,153 | 3,174 | 2,323.1 | +1,549 | 18,460, 3,654, 2,663.4, +1,535 |
-| sgr_column_base (80 rows) | 18,516 | 4,012 | 2,818.3 | +1,316 | 21,091, 4,524, 3,184.7, +1,280 |
-| sgr_column (80 rows, regions and base kept as instances) | 13,800 | 1,351 | 2,010.1 | +1,323 | 15,885, 1,479, 2,298.7, +1,285 |
-| sgr_matrix (fan-out and sums, columns kept as instances) | 3,434 | 427 | 529.2 | +1,203 | 3,434, 427, 529.2, +1,336 |
-| sgr_ttc (units kept as instances) | 6 | 0 | 0.6 | +1,157 | |
-| sgr_ttc_intake | 2,517 | 269 | 313.3 | +1,142 | |
-| sgr_ttc_maps | 18,359 | 2,049 | 2,414.5 | +1,637 | |
-| sgr_ttc_table | 2,838 | 525 | 418.1 | +1,392 | |
-| sgr_ttc_events | 17,339 | 3,682 | 2,604.6 | +1,394 | |
-| sgr_ttc_control | 947 | 94 | 116.7 | +1,124 | |
-| sgr_event_builder (96 columns) | 52,278 | 7,186 | 7,425.4 | +1,337 | 58,570, 8,018, 8,292.4, +1,365 |
-| sgr_hit_encoder | 12,860 | 1,590 | 1,657.4 | +1,789 | 14,513, 1,720, 1,855.3, +1,821 |
-| sgr_framer (4 lanes) | 9,725 | 2,134 | 1,531.7 | +2,004 | |
-| sgr_config | 3,093 | 510 | 439.6 | +1,185 | |
-| sgr_cmd_decoder | 1,113 | 243 | 171.9 | +1,272 | |
-| sgr_inject | 439 | 64 | 59.7 | +1,867 | |
-| sgr_timing | 229 | 39 | 31.0 | +1,280 | |
+| sgr_region | 16,153 | 3,174 | 2,323.1 | +2,036 | 18,460, 3,654, 2,663.4, +2,022 |
+| sgr_column_base (80 rows) | 18,605 | 4,020 | 2,822.9 | +1,151 | 20,999, 4,532, 3,183.9, +1,181 |
+| sgr_column (80 rows, regions and base kept as instances) | 16,772 | 2,779 | 2,663.5 | +1,276 | 18,847, 2,907, 2,951.8, +1,306 |
+| sgr_matrix (fan-out and sums, columns kept as instances) | 3,442 | 435 | 532.1 | +1,488 | 3,442, 435, 532.1, +1,537 |
+| sgr_ttc (units kept as instances) | 6 | 0 | 0.6 | +1,154 | |
+| sgr_ttc_intake | 2,517 | 269 | 313.3 | +1,139 | |
+| sgr_ttc_maps | 18,359 | 2,049 | 2,414.5 | +1,634 | |
+| sgr_ttc_table | 2,838 | 525 | 418.1 | +1,389 | |
+| sgr_ttc_events | 17,339 | 3,682 | 2,604.6 | +1,401 | |
+| sgr_ttc_control | 947 | 94 | 116.7 | +1,120 | |
+| sgr_event_builder (96 columns) | 68,355 | 10,373 | 9,789.9 | +1,469 | 74,244, 11,205, 10,617.0, +1,435 |
+| sgr_cluster_builder (80 rows, with four register files) | 53,693 | 6,665 | 7,806.0 | +812 | 54,389, 6,857, 7,907.0, +723 |
+| sgr_hit_encoder | 13,344 | 1,639 | 1,719.7 | +1,731 | 14,946, 1,769, 1,920.3, +1,688 |
+| sgr_framer (4 lanes) | 9,847 | 2,144 | 1,549.4 | +2,007 | |
+| sgr_config | 3,052 | 513 | 438.6 | +1,217 | |
+| sgr_cmd_decoder | 1,113 | 243 | 171.9 | +1,269 | |
+| sgr_inject | 439 | 64 | 59.7 | +1,844 | |
+| sgr_timing | 229 | 39 | 31.0 | +1,277 | |
+| sgr_reset_sync | 2 | 2 | 0.7 | +2,520 | |
+| sgr_top (units kept as instances, with the reset pipes) | 82 | 82 | 29.9 | +1,252 | |
 
-The first pass of `make synth` ran whole on this RTL (18.7 minutes with two
-jobs on the loaded machine). Its second pass ran on this RTL as far as the
-timing of the event builder, so the `FINE_W` 6 figures of the region,
-column base, column and matrix are of this RTL, and those of the event
-builder and encoder of the state before the column split and the 6-bit
-event number. Their layout netlists on the two states are the same but for
-one unused input bit of the builder. The chip
-estimate at `FINE_W` 4 is 127.3 M cells, 24.9 M flops and 18.32 mm2 of cell
-area (7,680 regions, 96 columns with their bases, and the periphery and
-matrix once). That run's script counted the column base once, so we summed
-the estimate from its table, and the script now counts the base with the
-column. The state before fine time
-had 93.1 M cells, 17.3 M flops and 13.11 mm2. Nearly all of the growth is in
-the region, whose 3,174 flops include 768 for the fine codes of its 12
-entries and 192 for the code pin register, the per-pixel code register and
-the record output. The column base adds its head and next FIFO registers and
-input registers for the match and overflow bits, and the event queue lost
-one event-number bit in each of its 64 entries. The second pass writes no
-chip estimate.
+The chip estimate at `FINE_W` 4 is 127.6 M cells, 25.1 M flops and
+18.40 mm2 of cell area (7,680 regions, 96 columns with their bases, and the
+periphery and matrix once). Nearly all of it is in the region, whose 3,174
+flops include 768 for the fine codes of its 12 entries and 192 for the code
+pin register, the per-pixel code register and the record output. The 82
+flops of `sgr_top` are the nine-stage reset pipes of the nine periphery
+units and the matrix's first reset stage. The cluster builder's register
+files are counted in its area but not in its cells or flops, and their
+library has one typical corner, which synthesis and layout use at both WC
+and BC.
 
-The trigger-control units add up to more flops than the whole block did
-before the split, because synthesis no longer sees across their boundaries
-that two flag bits of every queue entry are always zero and that the group
-crossing of stage 2 is read only by an assertion. Those two flag bits are
-also the two untimed pins of the `sgr_ttc` run.
+The trigger-control units add up to more flops than one block would,
+because synthesis does not see across their boundaries that two flag bits of
+every queue entry are always zero and that the group crossing of stage 2 is
+read only by an assertion. Those two flag bits are also the two untimed pins
+of the `sgr_ttc` run, and the two of `sgr_top` are the same bits at the
+top.
 
-Each block is timed with the port delays of `syn/port_delays`. The report
-lists 16 ports whose parent drives or loads them later than the file
-assumes, by up to 130 ps (the column's `i_ctrl`) and 98 ps on the region's
-`o_hitor`, so those blocks' figures are optimistic by at most that much,
-against slack of more than 1,100 ps.
+Each block is timed with the port delays of `syn/port_delays`, which the
+first pass of `make synth SYNTH_FLAGS=--write-port-delays` wrote from the
+parents' timing of this RTL. The run after it lists four ports whose parent
+drives or loads them later than the file assumes, by up to 162 ps (the
+column base's `i_rst_n`, which its parent the column times against the
+column's own earlier budget), so those blocks' figures are optimistic by at
+most that much, against slack of more than 1,100 ps.
 
 ### Layout
 
@@ -513,9 +508,6 @@ None of these is a missing feature, a hang or a known data corruption.
   buffers may overflow, which is flagged. The top-level model does not
   predict these drops and no top-level test reaches them; the `ttc` unit run
   `expire_lag` checks them.
-- Mutant M10 is waived as equivalent on reasoning alone, because eqy could
-  not decide it (no difference within 12 cycles of reset, and the induction
-  step fails).
 - The reference model stops with a model error where it does not predict the
   outcome, so the tests keep clear of these cases: two edges of one pixel
   near an extra strobe that may fall in one crossing, an edge near an extra
