@@ -148,8 +148,8 @@ are under Cluster building.
 | Cover points of the test plan | every one hit | On this RTL 122 of 122 | `make coverage` |
 | Formal proofs at small sizes | every proof passes, bounded ones with their depth | 13 tasks. The region buffer, column, trigger control, event builder and decoder are proved by k-induction, the region front end by PDR against a per-pixel reference, and lock loss is reached by a cover. All 13 passed on this RTL. The column, trigger-control and region front-end proofs caught 4 of 4, 12 of 12 and 8 of 8 planted faults (`scripts/run_formal.py --faults`, outside CI) | `make formal` |
 | Mutants | every one killed, at most two waived | On this RTL the 44 rows of the units in `dv/mutants/enabled` are all killed but M21, waived as equivalent with the reason in the table. M10 is killed by `region.clear_pointer`. The cluster builder's ten rows run outside CI (see Known issues) | `make mutants` |
-| Verilator `-Wall` at 48 x 40 regions | no warning | no warning, 18 s and 0.5 GB | `make lint-full` |
-| Verilator `-Wall` at 96 x 80 regions | no warning | no warning, 42 s and 1.8 GB | `make lint-full` |
+| Verilator `-Wall` at 48 x 40 regions | no warning | On this RTL no warning, 14 s and 0.5 GB | `make lint-full` |
+| Verilator `-Wall` at 96 x 80 regions | no warning | On this RTL no warning, 34 s and 1.9 GB | `make lint-full` |
 | Worst setup slack of any block at 2,777 ps, slow corner, before layout | not negative | On this RTL +812 ps (`sgr_cluster_builder`), +1,120 ps or more for every block but the cluster builder, +1,154 ps on the paths between the trigger-control units and +1,252 ps on the paths between units. At `FINE_W` 6 the seven blocks that depend on it have +723 ps (cluster builder) or more | `make synth` |
 | Whole-chip estimate at `FINE_W` 4 | none | On this RTL 127.6 M cells, 25.1 M flops, 18.40 mm2 of cell area | `make synth` |
 | Netlist of the 4 x 4, one-lane build, reset from X in Icarus and the exact-hit test of the top-level testbench | every control output known after reset, every event as the model predicts | On this RTL no unknown output in 3,000 cycles and the lanes all zeros in reset, and 318 events, 312 records and 14 register replies as predicted in the exact-hit test on the netlist (latency 100, seed 2), at `FINE_W` 4 with fine time off. The whole target took 21 minutes on the loaded machine | `make gate` |
@@ -380,18 +380,21 @@ latency of 29 cycles at 4 x 4 and 4 x 80 and 32 at 96 x 4 and 96 x 80.
 
 ## What was run
 
-These figures come from an older state or were not measured on this one:
+On this state we ran `.ci/run` (every target of CI), `make synth` twice,
+`make gate`, `make lint-full` and the layout runs that the Layout table marks
+as of this RTL. These figures come from an older state or were not measured
+on this one:
 
-- The line and branch totals of the coverage were last kept on the state
-  before the column split. On this state `make coverage` passed its check.
+- The rows of Measured results that do not say "on this RTL", and the rate
+  points of `make rate-fine` and `make rate-cluster`, are of the states they
+  name. `top.rate_48x40` and `top.rate_96x80` pass in `make test` on this
+  state, but their figures were not read again.
 - `make sweep` ran at 4 x 4 and 4 x 80, and in part at 96 x 4, on the RTL
-  before the late-pulse rule, and only four 96 x 4 runs on this RTL. It has
-  not run at 96 x 80 since the region output register (see Parameter sweep).
-- `make pnr` did not pass the slice (see Known issues).
-- The `FINE_W` 6 synthesis figures of the event builder and encoder are of
-  the state before the column split (see Synthesis).
-- Cluster building has not been timed by a two-core CI run, swept by
-  `make sweep`, or run through `make gate`.
+  before the late-pulse rule, and only four 96 x 4 runs on the release RTL.
+  It has not run on this state, nor at 96 x 80 since the region output
+  register (see Parameter sweep).
+- `make pnr` did not pass the slice, and several runs have no row of this
+  RTL (see Layout and Known issues).
 
 ## Known issues
 
@@ -489,9 +492,21 @@ None of these is a missing feature, a hang or a known data corruption.
   every column as a stub, so at 48 x 40 and 96 x 80 Verilator does not look
   for a combinational path that runs through a column. The small builds of
   `make lint` are checked flat.
-- CI took 80.7 minutes on two cores of the development machine while other
-  jobs ran on its other six (see CI time), within its limit of 120 minutes
-  but well over the half hour that it aims at.
+- CI took 64.7 minutes on two cores of the development machine (see CI
+  time), within its limit of 120 minutes but over the half hour that it aims
+  at.
+- The reference model does not predict PRBS mode entered while events wait
+  in the event queue, and reports a model error at every entry. The PRBS
+  tests first show that every trigger decoded before the entry had its
+  header enter the framer, and only then ignore that one error, so entry
+  with events still in the queue is not checked at the top level. The
+  framer's unit runs switch the mode with words and replies waiting at its
+  input. Neither those runs nor any top-level run resets the block in PRBS
+  mode.
+- The reset test drives a command nibble in the cycle before the logic
+  leaves reset, which must be ignored, but no check can see whether it was
+  taken, because the decoder watches all four nibble alignments. The strobe
+  and the conversion of that cycle are checked.
 - `a_drop_backlog` is the trigger control's only assertion without a proof.
   Its inductive invariant (the backlog plus the data events queued stays
   within the queue depth) needs a count over the 64 queue entries whose step
@@ -552,8 +567,9 @@ None of these is a missing feature, a hang or a known data corruption.
 - In simulation the region buffer's key, expiry and order checks run only in
   the cycles that can break them and report one cycle late, so a failure in
   the cycle before a reset is not reported. The proofs check every cycle.
-- The top-level testbench turns assertions off for the first four cycles,
-  while the reset synchronizer still holds its random initial state.
+- The top-level testbench turns assertions off for the first 13 cycles,
+  while the reset synchronizer and the reset pipes still hold their random
+  initial state.
 - The netlist test in Verilator uses a plain nonblocking model of its one
   flop cell (`dv/gate/sgr_gate_dff.v`), because Verilator updates the PDK's
   UDP flop with a blocking assignment and can merge register stages. The
