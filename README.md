@@ -277,59 +277,63 @@ most that much, against slack of more than 1,100 ps.
 ### Layout
 
 The periphery is far past 40,000 cells, so `make pnr` lays out every unit
-on its own from one SDC (`syn/pnr/sgr.sdc`) at 2.78 ns, with slow (WC) and
-fast (BC) corners. The region is hardened first as a macro for the 4 x 8
-region slice, the column arbiter and tally run alone at 80 rows, and the
-event builder runs at 16 columns. The SDC times every port from the clock
-pin of one of the block's own flops, so that after clock-tree synthesis the
-port delays follow the tree's insertion delay. Run times are the sum of the
-flow's step times.
+on its own from one SDC (`syn/pnr/sgr.sdc`) at 2,777 ps, with slow (WC) and
+fast (BC) corners. The region and the column base are hardened first as
+macros for the 4 x 8 region slice, the column arbiter and tally run alone at
+80 rows, and the event builder runs at 16 columns. The SDC times every port
+from the clock pin of one of the block's own flops, so that after clock-tree
+synthesis the port delays follow the tree's insertion delay. Each port's
+maximum delay outside the block is the larger of the block's default share
+of the period (30%, or the share its config sets) and the budget that
+`make synth` writes into `syn/port_delays` from the parents' timing. Run
+times are the sum of the flow's step times, and peak memory is the largest
+process of the run.
 
-| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Result |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| region (macro, routed up to M5, `FINE_W` 4, peak memory 6.1 GB) | 17,873 | 2,520 | 411.0 | 19.6 | 756.6 | 7.9 | 0 | 91 | pass |
-| column_base (macro, 80 rows, routed up to M5, `FINE_W` 4, peak memory 6.3 GB) | 18,756 | 2,672 | 574.2 | 23.4 | 757.0 | 12.3 | 0 | 152 | pass |
-| event_builder (16 columns, `FINE_W` 4, peak memory 8.6 GB) | 18,954 | 2,260 | 710.5 | 15.0 | 925.2 | 5.9 | 0 | 39 | pass |
-| timing | 297 | 37 | 1,583.0 | 28.1 | 1,779.3 | 14.4 | 0 | 5 | pass |
-| inject | 714 | 81 | 1,269.1 | 45.5 | 1,639.4 | 23.4 | 0 | 4 | pass |
-| column_arbiter (80 rows) | 1,161 | 133 | 957.6 | 39.9 | 1,039.1 | 18.5 | 0 | 12 | pass |
-| column_tally (80 rows) | 971 | 132 | 1,277.5 | 66.0 | 1,642.5 | 36.3 | 0 | 8 | pass |
-| cmd_decoder | 1,554 | 202 | 1,265.6 | 14.6 | 1,641.2 | 7.8 | 0 | 14 | pass |
-| config (full size) | 3,888 | 497 | 1,214.8 | 15.4 | 1,623.5 | 10.9 | 0 | 21 | pass |
-| hit_encoder (`FINE_W` 4) | 13,947 | 1,773 | 904.5 | 27.3 | 1,016.4 | 9.0 | 0 | 88 | pass |
-| framer (4 lanes) | 11,482 | 1,675 | 915.2 | 22.8 | 1,001.5 | 8.6 | 0 | 77 | pass |
-| ttc_control | 1,307 | 146 | 663.9 | 18.5 | 913.2 | 9.8 | 0 | 4 | pass |
-| ttc_intake | 3,194 | 383 | 832.5 | 19.1 | 982.8 | 8.1 | 0 | 7 | pass |
-| ttc_table | 3,483 | 469 | 550.1 | 15.7 | 852.8 | 8.6 | 0 | 37 | pass |
-| ttc_events (peak memory 6.6 GB) | 20,608 | 2,837 | 828.9 | 41.2 | 1,391.5 | 18.6 | 0 | 152 | pass |
-| cluster_builder (40 rows, four register files, cluster building state, after global routing) | 44,057 | | 398.0 | | | -1.0 | | | not finished |
-| ttc_maps (peak memory 7.3 GB) | 20,637 | 2,564 | 58.0 | 93.7 | 590.9 | 41.4 | 0 | 38 | pass |
+| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Peak memory (GB) | Result |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| region (macro, routed up to M5, `FINE_W` 4) | 17,864 | 2,522 | 478.1 | 19.4 | 755.4 | 9.1 | 0 | 44 | 5.8 | pass |
+| column_base (macro, 8 rows as in the slice, routed up to M5, `FINE_W` 4) | 18,764 | 2,681 | 535.5 | 21.1 | 742.7 | 10.8 | 0 | 39 | 6.0 | pass |
+| event_builder (16 columns, `FINE_W` 4) | 22,248 | 2,704 | 815.0 | 30.5 | 958.8 | 4.4 | 0 | 63 | 10.5 | pass |
+| timing | 297 | 37 | 1,248.8 | 29.0 | 1,348.8 | 15.2 | 0 | 2 | 1.0 | pass |
+| inject | 714 | 81 | 1,267.0 | 45.5 | 1,637.3 | 23.4 | 0 | 2 | 1.1 | pass |
+| column_arbiter (80 rows) | 1,161 | 133 | 957.4 | 38.1 | 1,038.3 | 19.2 | 0 | 8 | 3.4 | pass |
+| column_tally (80 rows) | 971 | 132 | 1,277.2 | 66.5 | 1,640.4 | 36.5 | 0 | 3 | 1.2 | pass |
+| cmd_decoder | 1,558 | 202 | 1,236.0 | 22.1 | 1,337.0 | 10.5 | 0 | 5 | 1.3 | pass |
+| config (full size) | 3,957 | 503 | 1,162.8 | 17.1 | 1,299.8 | 9.6 | 0 | 13 | 1.8 | pass |
+| hit_encoder (`FINE_W` 4) | 14,464 | 1,839 | 961.0 | 29.8 | 1,042.0 | 9.4 | 0 | 40 | 5.9 | pass |
+| framer (4 lanes) | 11,518 | 1,688 | 969.5 | 14.8 | 1,048.9 | 4.3 | 0 | 25 | 4.2 | pass |
+| ttc_control | 1,307 | 145 | 505.4 | 18.6 | 605.7 | 9.5 | 0 | 4 | 1.2 | pass |
+| ttc_intake | 3,194 | 385 | 831.2 | 20.6 | 982.6 | 9.0 | 0 | 9 | 2.9 | pass |
+| ttc_table | 3,487 | 470 | 551.4 | 21.4 | 858.3 | 11.0 | 0 | 11 | 1.8 | pass |
+| ttc_maps | 20,636 | 2,560 | 59.8 | 90.2 | 559.8 | 38.1 | 0 | 82 | 6.5 | pass |
+| ttc_events | | | | | | | | | | not run on this RTL |
+| cluster_builder | | | | | | | | | | not run on this RTL |
+| slice (4 x 8 regions from macros) | | | | | | | | | | not run on this RTL |
 
-Every row ran with the present SDC, beside other layouts and simulations on
-the 8-core machine. The region, column base, event builder, trigger-control
-table (peak memory 2.0 GB), event and maps unit rows ran on this RTL. The
-event builder and maps unit ran beside each other and simulations only. The event unit's run was
-resumed at detailed routing from the global route of an earlier run of the
-same RTL, and its peak memory is that of the resumed part. The peak memory of
-the other rows was not kept. The other rows ran on earlier states, and for each of them
-we ran the flow's synthesis step on that state and on this RTL and
-compared the netlists with comments and attributes stripped. The timing,
-inject, decoder, framer, trigger-control intake and control, configuration,
-hit encoder, column arbiter and column tally netlists are identical.
+Every row ran at 2,777 ps beside other layouts, synthesis and simulations
+on the 8-core machine, and each block's RTL (the module and everything below
+it) is the same as on this state. The region ran first, with the SDC before
+it read the port delay file, which lists no port of the region above its
+share. Every other row ran with the port delay file of the RTL before the
+cluster builder's registered ready and the reset pipes. That file gave the
+event builder's `i_item_ready` 1,650 ps where the present one gives 180 ps,
+and every other budget of the present file above a block's default share is
+the same or smaller there, so every row holds under the present
+constraints.
 
-The region's row ran on this RTL. Its files are those of the run, and the
-package changes after it leave the region's logic alone. It repairs hold to
-a 10 ps margin, because an earlier run missed hold by 0.6 ps at BC on one
-input path. With fine codes the region
-macro is 72.5 um square, and the event builder's 16 columns bring 4,335
-pins, so its die is sized by a core utilization of 15%. The
-seven flat slice runs of earlier states, none of which finished routing,
-left the table and are summed up in Known issues. The flow writes both
-timing models of a macro from one two-corner session, and its BC model then
-gives the macro outputs slow-corner delays (about 310 ps from the region's
-clock pin instead of 160 ps). `make pnr` therefore rewrites that model from
-a session that loads the fast corner alone (`make bc-model`), for the
-region and the column base. The slice is in Known issues.
+The region repairs hold to a 10 ps margin, because an earlier run missed
+hold by 0.6 ps at BC on one input path. With fine codes the region macro is
+72.5 um square, and the event builder's 16 columns bring 4,335 pins, so its
+die is sized by a core utilization of 15%. The flow writes both timing
+models of a macro from one two-corner session, and its BC model then gives
+the macro outputs slow-corner delays (about 310 ps from the region's clock
+pin instead of 160 ps). `make pnr` therefore rewrites that model from a
+session that loads the fast corner alone (`make bc-model`), for the region
+and the column base. The column base is laid out at the slice's 8 rows, and
+at the full 80 rows it is synthesized only (see Synthesis). Its run was
+stopped by the memory killer in detailed routing and resumed there from its
+own global route, so its peak memory is that of the resumed part. The rows
+without figures are in Known issues.
 
 ### Parameter sweep
 
@@ -401,7 +405,14 @@ on this one:
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. The 4 x 8 slice has not finished detailed routing in three
+  a release. Three runs have no result at 2,777 ps on this RTL. The
+  trigger-control event unit (`ttc_events`, 20,608 cells and 152 minutes on
+  the release RTL at 2,780 ps) was still in the flow when we stopped. The
+  cluster builder is in the item below. The slice has not run on this RTL,
+  whose column adds 36 reset flops to it and a reset output to the column
+  base macro, and its three hierarchical runs on the release RTL are
+  described here.
+- The 4 x 8 slice has not finished detailed routing in three
   hierarchical runs, and it is recorded here as a miss. It is laid out as a
   pixel matrix is built: the region and the column base (`sgr_column_base`,
   the column FIFO, arbiter, credits, counts and returns, every output from a
