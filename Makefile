@@ -195,10 +195,11 @@ symbols:
 
 # Layout on ASAP7 through the OpenROAD flow, outside CI. The region and the
 # column base are hardened first because the matrix slice places them as
-# macros. The column arbiter and tally also run alone at the full 80 rows,
-# and the periphery units follow smallest first. Every run's make is timed by
+# macros, and so are the record store and cluster table, which the cluster
+# builder places. The column arbiter and tally also run alone at the full 80
+# rows, and the periphery units follow smallest first. Every run's make is timed by
 # /usr/bin/time into build/pnr/RUN.time for its wall time and peak memory.
-PNR_MACROS := region column_base
+PNR_MACROS := region column_base cluster_store cluster_table
 PNR_UNITS := timing inject ttc_control cmd_decoder ttc_intake ttc_table config hit_encoder framer \
   event_builder cluster_builder ttc_events ttc_maps
 PNR_RUNS := $(PNR_MACROS) column_arbiter column_tally $(PNR_UNITS) slice
@@ -222,13 +223,13 @@ pnr:
 	done
 	python3 syn/pnr/check_reports.py build/pnr $(PNR_RUNS)
 
-# Fast-corner model of a hardened macro (MACRO=region or column_base)
+# Fast-corner model of a hardened macro (MACRO=region or another of PNR_MACROS)
 # The flow writes both corner models from one two-corner session, and the BC
 # model then gives the macro outputs slow-corner delays (about 310 ps from
 # the region's clock pin where the fast corner has 160 ps), which hides hold
-# faults on those outputs in the slice. We rewrite it from a session that
-# loads the fast corner alone. Each macro run is named after its module
-# without the sgr_ prefix.
+# faults on those outputs in the blocks that place the macro. We rewrite it
+# from a session that loads the fast corner alone. Each macro run is named
+# after its module without the sgr_ prefix.
 MACRO ?= region
 MACRO_RESULTS = build/pnr/$(MACRO)/results/asap7/$(MACRO)/base
 
