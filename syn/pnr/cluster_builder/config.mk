@@ -40,7 +40,10 @@ export PLACE_DENSITY = 0.60
 
 # Macro placement
 # The macros have pins on every edge, so each sits 10 um inside the core
-# edge, with the stages and row tables around and between them.
+# edges. The store takes the lower left and the table the upper right
+# corner, which leaves the stages and row tables an L on either side of the
+# diagonal. Placed left and right, the two faced each other across a 6 um
+# channel at this utilization.
 export MACRO_PLACEMENT_TCL = $(SGR_ROOT)/syn/pnr/cluster_builder/macro_place.tcl
 export SGR_MACRO_COUNT = 2
 export SGR_MACRO_EDGE_GAP = 10

@@ -1,5 +1,4 @@
-# Record store on the left and cluster table on the right, both centred
-# vertically and kept off the core edge
+# Record store in the lower left and cluster table in the upper right corner
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -10,6 +9,7 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 set edge_gap $::env(SGR_MACRO_EDGE_GAP)
 
 set placed 0
+set corners {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set name [$master getName]
@@ -18,19 +18,28 @@ foreach inst [$block getInsts] {
   }
   set width [expr {[$master getWidth] / double($dbu)}]
   set height [expr {[$master getHeight] / double($dbu)}]
-  if {$height + 2 * $edge_gap > $core_top - $core_bottom} {
-    error "core height [expr {$core_top - $core_bottom}] um is too small for $name"
-  }
-  set y [expr {($core_bottom + $core_top - $height) / 2.0}]
   if {$name eq "sgr_cluster_store"} {
     set x [expr {$core_left + $edge_gap}]
+    set y [expr {$core_bottom + $edge_gap}]
   } else {
     set x [expr {$core_right - $edge_gap - $width}]
+    set y [expr {$core_top - $edge_gap - $height}]
   }
+  lappend corners [list $x $y [expr {$x + $width}] [expr {$y + $height}]]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
   incr placed
 }
 
 if {$placed != $::env(SGR_MACRO_COUNT)} {
   error "placed $placed macros, the cluster builder has $::env(SGR_MACRO_COUNT)"
+}
+
+# The halos of the two must not overlap
+set halo [lindex $::env(MACRO_PLACE_HALO) 0]
+lassign [lindex $corners 0] a_left a_bottom a_right a_top
+lassign [lindex $corners 1] b_left b_bottom b_right b_top
+set gap_x [expr {max($b_left - $a_right, $a_left - $b_right)}]
+set gap_y [expr {max($b_bottom - $a_top, $a_bottom - $b_top)}]
+if {max($gap_x, $gap_y) < 2 * $halo} {
+  error "the core is too small for the store and table"
 }
