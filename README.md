@@ -307,7 +307,9 @@ process of the run.
 | ttc_table | 3,487 | 470 | 551.4 | 21.4 | 858.3 | 11.0 | 0 | 11 | 1.8 | pass |
 | ttc_maps | 20,636 | 2,560 | 59.8 | 90.2 | 559.8 | 38.1 | 0 | 82 | 6.5 | pass |
 | ttc_events | | | | | | | | | | not run on this RTL |
-| cluster_builder | | | | | | | | | | not run on this RTL |
+| cluster_store (macro, 64 entries on four register files, routed up to M5) | 14,628 | 2,690 | 1,219.9 | 49.7 | 1,574.5 | 7.7 | 0 | 40 | 5.2 | pass |
+| cluster_table (macro, routed up to M5) | 9,078 | 1,198 | 63.4 | 64.6 | 632.9 | 28.4 | 0 | 33 | 6.5 | pass |
+| cluster_builder (40 rows, placing the store and table macros) | | | | | | | | | | not finished |
 | slice (4 x 8 regions from macros) | | | | | | | | | | not run on this RTL |
 
 Every row ran at 2,777 ps beside other layouts, synthesis and simulations
@@ -478,16 +480,18 @@ None of these is a missing feature, a hang or a known data corruption.
   register file mapping that no `FINE_W` reaches, and M64 replaces `1'b1`
   by `2'b1`. None is proved by eqy, so the cluster builder's rows are not in
   `dv/mutants/enabled` and `make mutants` does not run them.
-- The cluster builder's layout (`syn/pnr/cluster_builder`, 40 rows, its
-  record store on four register files placed two on each side edge) did
-  not finish. After global routing it had 44,057 cells from synthesis,
-  6,594 um2 of design area at 41% utilization, a worst setup slack of
-  +398.0 ps at WC and a worst hold slack of -1.0 ps at BC, because its
-  config repairs hold without a margin. The first iteration of detailed
-  routing left 12,554 violations and took 13.2 GB, and we stopped the run to
-  leave the memory to the CI run. The event builder and hit encoder have not
-  been laid out again with their cluster building changes, so their rows
-  are of the release RTL.
+- The cluster builder's layout (`syn/pnr/cluster_builder`, 40 rows) has no
+  result. Its flat run on the state before the registered ready needed
+  13.2 GB in detailed routing, more than half the machine's memory, and left
+  12,554 violations after the first iteration, so it is now laid out from
+  two hardened blocks: the record store with its four register files
+  (`syn/pnr/cluster_store`) and the cluster table (`syn/pnr/cluster_table`).
+  Both macros pass (see Layout). The cluster builder that places them had,
+  on this RTL, a worst setup slack of +475.7 ps at WC after clock-tree
+  synthesis and +465.0 ps with 24,333 cells after global routing, with
+  hold repaired, and was in its first iteration of detailed routing with no
+  violation when we stopped. The table's setup slack at WC is only
+  +63.4 ps, on its path from `i_fresh` to `o_number`.
 - In its unit runs the cluster builder moves 0.52 records a cycle in
   cluster format against 0.78 in plain format, because the records of the
   next event wait until the previous event's clusters have left and a merge
