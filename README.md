@@ -279,8 +279,9 @@ most that much, against slack of more than 1,100 ps.
 The periphery is far past 40,000 cells, so `make pnr` lays out every unit
 on its own from one SDC (`syn/pnr/sgr.sdc`) at 2,777 ps, with slow (WC) and
 fast (BC) corners. The region and the column base are hardened first as
-macros for the 4 x 8 region slice, the column arbiter and tally run alone at
-80 rows, and the event builder runs at 16 columns. The SDC times every port
+macros for the 4 x 8 region slice, and the record store and cluster table as
+macros for the cluster builder. The column arbiter and tally run alone at 80
+rows, and the event builder runs at 16 columns. The SDC times every port
 from the clock pin of one of the block's own flops, so that after clock-tree
 synthesis the port delays follow the tree's insertion delay. Each port's
 maximum delay outside the block is the larger of the block's default share
