@@ -5,8 +5,9 @@ a 384 x 320 pixel hybrid readout chip, from the discriminator outputs of the
 analog front ends to the parallel inputs of the output serializers. It is
 written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
-`make pnr` does not pass: the 4 x 8 region slice has not finished detailed
-routing in its three hierarchical runs (see Known issues).
+`make pnr` does not pass: the 4 x 8 region slice, the cluster builder and the
+trigger-control event unit have no finished layout on this RTL (see Known
+issues).
 On top of that state we have built cluster building, the first item of the
 customer's later work. With `CTRL` bit 6 set, the records of one event that
 touch across region boundaries leave as clusters (see Cluster building).
