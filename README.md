@@ -5,9 +5,8 @@ a 384 x 320 pixel hybrid readout chip, from the discriminator outputs of the
 analog front ends to the parallel inputs of the output serializers. It is
 written in SystemVerilog and runs on one 360 MHz core clock, nine times the
 40 MHz bunch crossing rate. This state is not release 1.0, because
-`make pnr` does not pass: the 4 x 8 region slice, the cluster builder and the
-trigger-control event unit have no finished layout on this RTL (see Known
-issues).
+`make pnr` does not pass: the 4 x 8 region slice and the cluster builder
+have no finished layout on this RTL (see Known issues).
 On top of that state we have built cluster building, the first item of the
 customer's later work. With `CTRL` bit 6 set, the records of one event that
 touch across region boundaries leave as clusters (see Cluster building).
@@ -308,7 +307,7 @@ process of the run.
 | ttc_intake | 3,194 | 385 | 831.2 | 20.6 | 982.6 | 9.0 | 0 | 9 | 2.9 | pass |
 | ttc_table | 3,487 | 470 | 551.4 | 21.4 | 858.3 | 11.0 | 0 | 11 | 1.8 | pass |
 | ttc_maps | 20,636 | 2,560 | 59.8 | 90.2 | 559.8 | 38.1 | 0 | 82 | 6.5 | pass |
-| ttc_events | | | | | | | | | | not run on this RTL |
+| ttc_events | 20,592 | 2,833 | 849.1 | 44.8 | 1,399.0 | 21.3 | 0 | 49 | 6.3 | pass |
 | cluster_store (macro, 64 entries on four register files, routed up to M5) | 14,628 | 2,690 | 1,219.9 | 49.7 | 1,574.5 | 7.7 | 0 | 40 | 5.2 | pass |
 | cluster_table (macro, routed up to M5) | 9,078 | 1,198 | 63.4 | 64.6 | 632.9 | 28.4 | 0 | 33 | 6.5 | pass |
 | cluster_builder (40 rows, placing the store and table macros) | | | | | | | | | | not finished |
@@ -336,8 +335,11 @@ session that loads the fast corner alone (`make bc-model`), for the region
 and the column base. The column base is laid out at the slice's 8 rows, and
 at the full 80 rows it is synthesized only (see Synthesis). Its run was
 stopped by the memory killer in detailed routing and resumed there from its
-own global route, so its peak memory is that of the resumed part. The rows
-without figures are in Known issues.
+own global route, so its peak memory is that of the resumed part, and so
+were the event builder's (its first detailed routing was stopped by the
+memory killer) and the trigger-control event unit's (run up to global
+routing first, to keep its detailed routing apart from another run's). The
+rows without figures are in Known issues.
 
 ### Parameter sweep
 
@@ -409,9 +411,7 @@ on this one:
 None of these is a missing feature, a hang or a known data corruption.
 
 - Layout is incomplete, so `make pnr` does not pass and this state is not
-  a release. Three runs have no result at 2,777 ps on this RTL. The
-  trigger-control event unit (`ttc_events`, 20,608 cells and 152 minutes on
-  the release RTL at 2,780 ps) was still in the flow when we stopped. The
+  a release. Two runs have no result at 2,777 ps on this RTL. The
   cluster builder is in the item below. The slice has not run on this RTL,
   whose column adds 36 reset flops to it and a reset output to the column
   base macro, and its three hierarchical runs on the release RTL are
