@@ -335,11 +335,11 @@ session that loads the fast corner alone (`make bc-model`), for the region
 and the column base. The column base is laid out at the slice's 8 rows, and
 at the full 80 rows it is synthesized only (see Synthesis). Its run was
 stopped by the memory killer in detailed routing and resumed there from its
-own global route, so its peak memory is that of the resumed part, and so
-were the event builder's (its first detailed routing was stopped by the
-memory killer) and the trigger-control event unit's (run up to global
-routing first, to keep its detailed routing apart from another run's). The
-rows without figures are in Known issues.
+own global route, so its peak memory is that of the resumed part. The event
+builder's run was resumed the same way after the memory killer stopped its
+first detailed routing, and the trigger-control event unit's ran up to
+global routing first and was resumed there, to keep its detailed routing
+apart from another run's. The rows without figures are in Known issues.
 
 ### Parameter sweep
 
